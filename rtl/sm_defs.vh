@@ -105,11 +105,14 @@ localparam CONV_OUT_MAX = 17;
 // bank within a group: XOR of the 2-bit digits of the word index
 function [1:0] spad_bank;
   input [WIDX_W-1:0] word;
+  reg [WIDX_W+1:0] rest;
   integer d;
   begin
     spad_bank = 2'b00;
+    rest = {2'b00, word};
     for (d = 0; d < WIDX_W; d = d + 2) begin
-      spad_bank = spad_bank ^ ((word >> d) & 2'b11);
+      spad_bank = spad_bank ^ rest[1:0];
+      rest = rest >> 2;
     end
   end
 endfunction
