@@ -36,7 +36,7 @@ def is_prime(n):
 
 
 def find_primes(logn, count, side="high", skip=0):
-    """Return count primes 2^30 < p < 2^31 with p = 1 mod 2N, walking down ("high") or up ("low")."""
+    """Return count primes 2^30 < p < 2^31, p = 1 mod 2N, walking down ("high") or up ("low")."""
     step = 2 << logn
     if side == "high":
         candidate = PRIME_HIGH - step + 1
@@ -81,7 +81,7 @@ def primitive_root(p):
 
 
 def find_psi(p, logn):
-    """Return psi = g^((p-1)/2N) mod p with g the smallest primitive root, a primitive 2N-th root."""
+    """Return psi = g^((p-1)/2N) mod p, g the smallest primitive root: a primitive 2N-th root."""
     two_n = 2 << logn
     if (p - 1) % two_n:
         raise ValueError(f"{p} is not 1 mod 2N")

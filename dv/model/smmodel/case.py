@@ -1,0 +1,536 @@
+"""Build a test case from its JSON spec and write the case directory."""
+
+import json
+import os
+
+import numpy as np
+
+from .arith import find_primes
+from .bfv import (add_ciphertexts, decrypt, encrypt, plain_add, plain_mul, relin_key, ternary)
+from .engine import Machine
+from .layout import (DESCRIPTOR_BYTES, OPCODES, OP_MUL_RELIN, PAGE, PRIME_STRIDE,
+                     RECORD_BYTES, REG_CMD_BASE_HI, REG_CMD_BASE_LO, REG_CMD_LOG2SIZE,
+                     REG_CMD_TAIL, REG_CONST, REG_CPL_BASE_HI, REG_CPL_BASE_LO,
+                     REG_CPL_LOG2SIZE, REG_CTRL, REG_IRQ_ENABLE, REG_PRIME, REG_SET,
+                     REG_WS_BASE_HI, REG_WS_BASE_LO, SET_STRIDE, ConstRam, ParamSet,
+                     butterflies, choose_k, descriptor_words, prime_entry_words,
+                     record_check, workspace_bytes, workspace_limbs)
+
+CMD_BASE = 0x1000
+CPL_BASE = 0x2000
+DATA_BASE = 0x10000
+TAG_BASE = 0x5A000000
+CIRCUIT_DEPTH = 5
+
+
+class PrimePool:
+    """Hands out distinct primes per (log2 N, side) in search order."""
+
+    def __init__(self):
+        self.used = {}
+
+    def peek(self, logn, side, count):
+        start = self.used.get((logn, side), 0)
+        return find_primes(logn, count, side, skip=start)
+
+    def take(self, logn, side, count):
+        primes = self.peek(logn, side, count)
+        self.used[(logn, side)] = self.used.get((logn, side), 0) + count
+        return primes
+
+
+def build_sets(specs):
+    """Allocate primes and prime-table entries for every set of the case."""
+    pool = PrimePool()
+    sets = []
+    next_entry = 0
+    for spec in specs:
+        logn, l, dnum, t = spec["logn"], spec["l"], spec["dnum"], spec["t"]
+        side = spec.get("primes", "high")
+        alpha = -(-l // dnum)
+        q_primes = pool.take(logn, side, l)
+        q_entry = next_entry
+        next_entry += l
+        if "share_b" in spec:
+            owner = sets[spec["share_b"]]
+            assert owner.logn == logn, "B entries are shared only at the same N"
+            k = choose_k(t, logn, q_primes, owner.b_primes)
+            b_primes = owner.b_primes[:k]
+            b_entry = owner.b_entry
+        else:
+            k = choose_k(t, logn, q_primes, pool.peek(logn, side, 12))
+            b_primes = pool.take(logn, side, k)
+            b_entry = next_entry
+            next_entry += k
+        p_primes = pool.take(logn, side, alpha)
+        p_entry = next_entry
+        next_entry += alpha
+        ps = ParamSet(logn, l, k, dnum, t, q_primes, b_primes, p_primes, q_entry, b_entry, p_entry)
+        ps.check()
+        sets.append(ps)
+    if next_entry > 32:
+        raise ValueError(f"case needs {next_entry} prime-table entries")
+    return sets
+
+
+def table_image(sets):
+    """Prime-table words per entry; an entry shared between sets must agree."""
+    table = {}
+    for ps in sets:
+        roles = [(ps.q_entries, ps.q_primes, "q"), (ps.b_entries, ps.b_primes, "b"),
+                 (ps.p_entries, ps.p_primes, "p")]
+        for entries, primes, role in roles:
+            for entry, p in zip(entries, primes):
+                words = prime_entry_words(p, ps.logn, ps.psi(p), ps.big_p, role)
+                if entry in table and table[entry] != words:
+                    raise ValueError(f"prime-table entry {entry} differs between sets")
+                table[entry] = words
+    return table
+
+
+def message(rng, kind, t, n):
+    """Random plaintext of the given kind."""
+    if kind == "uniform":
+        return rng.integers(0, t, size=n, dtype=np.int64)
+    if kind == "binary":
+        return rng.integers(0, 2, size=n, dtype=np.int64)
+    if kind == "bit":
+        out = np.zeros(n, dtype=np.int64)
+        out[0] = rng.integers(0, 2)
+        return out
+    if kind == "sparse":
+        out = np.zeros(n, dtype=np.int64)
+        places = rng.choice(n, size=8, replace=False)
+        out[places] = rng.integers(0, t, size=8)
+        return out
+    raise ValueError(f"unknown plaintext kind {kind!r}")
+
+
+def scale_edge_inputs(ps, rng):
+    """Crafted ciphertext a and the unit ciphertext b = (1, 0) for the rounding corners."""
+    q = ps.q
+    t = ps.t
+    inverse = pow(t, -1, q)
+    half = q // 2
+    corners = [0, 1, q - 1, half, half + 1, half - 1, half + 2]
+    # fractions of t c / q at one half plus or minus j / (2q)
+    for j in (1, 3, 5):
+        for target in ((q - j) // 2, (q + j) // 2):
+            corners.append(target * inverse % q)
+            corners.append((q - target * inverse % q) % q)
+    for j in range(1, 5):
+        corners.append(j * inverse % q)
+    values = [int(v) for v in rng.integers(0, 1 << 62, size=2 * ps.n)]
+    values = [v * (q >> 62) % q for v in values]
+    values[:len(corners)] = corners
+    values[ps.n:ps.n + len(corners)] = corners[::-1]
+    a = np.zeros((2, ps.l, ps.n), dtype=np.uint64)
+    for index, p in enumerate(ps.q_primes):
+        column = np.array([v % p for v in values], dtype=np.uint64).reshape(2, ps.n)
+        a[:, index] = column
+    b = np.zeros_like(a)
+    b[0, :, 0] = 1
+    return a, b
+
+
+class CaseBuilder:
+    """Collects registers, memory, ops and expectations while the machine runs them."""
+
+    def __init__(self, spec, seed, trace_workspace=False):
+        self.spec = spec
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.sets = build_sets(spec["sets"])
+        self.table = table_image(self.sets)
+        self.ram = ConstRam()
+        for ps in self.sets:
+            self.ram.add_set(ps)
+        self.cursor = DATA_BASE
+        self.regions = []
+        self.commands = []
+        self.ops = []
+        self.outputs = []
+        self.adds = []
+        self.pending_checks = []
+        self.check_count = 0
+        self.trace_workspace = trace_workspace
+        self.secrets = [ternary(self.rng, ps.n) for ps in self.sets]
+        self.keys = [None] * len(self.sets)
+
+    # memory allocation
+
+    def alloc(self, size):
+        address = self.cursor
+        self.cursor += -(-size // PAGE) * PAGE
+        return address
+
+    def place(self, values, initial=True):
+        values = np.asarray(values, dtype=np.uint64)
+        address = self.alloc(4 * values.size)
+        if initial:
+            self.regions.append((address, values.ravel()))
+        return address
+
+    def key_address(self, s):
+        if self.keys[s] is None:
+            ps = self.sets[s]
+            key = relin_key(ps, self.secrets[s], self.rng)
+            self.keys[s] = self.place(key)
+        return self.keys[s]
+
+    def fresh(self, s, kind):
+        ps = self.sets[s]
+        plain = message(self.rng, kind, ps.t, ps.n)
+        ct = encrypt(ps, self.secrets[s], plain, self.rng)
+        return dict(address=self.place(ct), ct=ct, plain=plain, set=s)
+
+    # commands
+
+    def add_command(self, opcode, s, a, b):
+        ps = self.sets[s]
+        polys = 2 if opcode == OP_MUL_RELIN else 3
+        out_address = self.alloc(4 * polys * ps.l * ps.n)
+        key_address = self.key_address(s) if opcode == OP_MUL_RELIN else 0
+        index = len(self.commands)
+        tag = TAG_BASE + (self.seed & 0xFF) * 256 + index
+        command = dict(index=index, opcode=opcode, set=s, tag=tag, a=a, b=b, key=key_address,
+                       out=out_address, polys=polys)
+        if a.get("plain") is not None and b.get("plain") is not None:
+            command["plain"] = plain_mul(a["plain"], b["plain"], ps.t)
+        else:
+            command["plain"] = None
+        self.commands.append(command)
+        return command
+
+    def result(self, command):
+        return dict(address=command["out"], plain=command["plain"], set=command["set"],
+                    ct=None, command=command["index"])
+
+    def xor(self, x, y):
+        """Testbench addition of two ciphertexts into a new buffer."""
+        ps = self.sets[x["set"]]
+        lb = 4 * ps.n
+        target = self.alloc(2 * ps.l * lb)
+        for poly in range(2):
+            offset = poly * ps.l * lb
+            self.ops.append(f"add {target + offset:x} {x['address'] + offset:x} "
+                            f"{y['address'] + offset:x} {ps.l} {ps.logn} {ps.q_entry}")
+        plain = plain_add(x["plain"], y["plain"], ps.t)
+        self.adds.append(dict(target=target, x=x["address"], y=y["address"], set=x["set"]))
+        self.pending_checks.append((target, 2 * ps.l * ps.n))
+        return dict(address=target, plain=plain, set=x["set"], ct=None)
+
+    # images
+
+    def register_writes(self, n_commands):
+        writes = []
+        for entry in sorted(self.table):
+            for word, value in enumerate(self.table[entry]):
+                writes.append((REG_PRIME + PRIME_STRIDE * entry + 4 * word, value))
+        for index, value in enumerate(self.ram.words):
+            writes.append((REG_CONST + 4 * index, value))
+        for s, ps in enumerate(self.sets):
+            base = REG_SET + SET_STRIDE * s
+            writes += [(base, ps.cfg_word()), (base + 4, ps.t), (base + 8, ps.bases_word()),
+                       (base + 12, ps.consts)]
+        writes += [(REG_WS_BASE_LO, self.ws_base & 0xFFFFFFFF),
+                   (REG_WS_BASE_HI, self.ws_base >> 32)]
+        writes += [(REG_CMD_BASE_LO, CMD_BASE), (REG_CMD_BASE_HI, 0),
+                   (REG_CMD_LOG2SIZE, self.ring_log2),
+                   (REG_CPL_BASE_LO, CPL_BASE), (REG_CPL_BASE_HI, 0),
+                   (REG_CPL_LOG2SIZE, self.ring_log2)]
+        writes += [(REG_IRQ_ENABLE, 7), (REG_CTRL, 1)]
+        return writes
+
+    def finish_layout(self):
+        n_commands = len(self.commands)
+        self.ring_log2 = max(1, n_commands.bit_length())
+        assert n_commands < 1 << self.ring_log2
+        assert (1 << self.ring_log2) * DESCRIPTOR_BYTES <= CPL_BASE - CMD_BASE
+        assert (1 << self.ring_log2) * RECORD_BYTES <= DATA_BASE - CPL_BASE
+        self.ws_base = self.alloc(max(workspace_bytes(ps) for ps in self.sets))
+        self.mem_end = self.cursor
+        self.mem_words_log2 = max(16, (self.mem_end // 4 - 1).bit_length())
+        for command in self.commands:
+            words = descriptor_words(command["opcode"], command["set"], command["tag"],
+                                     command["a"]["address"], command["b"]["address"],
+                                     command["key"], command["out"])
+            self.regions.append((CMD_BASE + DESCRIPTOR_BYTES * command["index"],
+                                 np.array(words, dtype=np.uint64)))
+        self.regions.sort(key=lambda region: region[0])
+
+    # running
+
+    def start_machine(self):
+        machine = Machine(1 << self.mem_words_log2, trace_workspace=self.trace_workspace)
+        for address, values in self.regions:
+            machine.write_words(address, values)
+        self.initial_mem = machine.mem.copy()
+        for offset, value in self.register_writes(len(self.commands)):
+            machine.write_reg(offset, value)
+        self.machine = machine
+        self.submitted = 0
+
+    def submit(self, tail):
+        self.ops.append(f"submit {tail:x}")
+        self.ops.append(f"wait {tail}")
+        self.machine.write_reg(REG_CMD_TAIL, tail)
+        if self.machine.records != tail:
+            raise ValueError("the ring halted on a failed command before the last one")
+        lines = []
+        for command in self.commands[self.submitted:tail]:
+            ps = self.sets[command["set"]]
+            record = CPL_BASE + RECORD_BYTES * command["index"]
+            status = (int(self.machine.read_words(record + 4, 1)[0]) >> 16) & 0xFF
+            command["status"] = status
+            if status == 0:
+                words = self.machine.read_words(command["out"], command["polys"] * ps.l * ps.n)
+                lines += _check_lines(command["out"], words)
+            data, masks = record_check(command["tag"], command["index"], status)
+            lines += [(record // 4 + i, d, m) for i, (d, m) in enumerate(zip(data, masks))]
+        for address, count in self.pending_checks:
+            lines += _check_lines(address, self.machine.read_words(address, count))
+        self.pending_checks = []
+        self.submitted = tail
+        name = f"check{self.check_count}.hex"
+        self.check_count += 1
+        self.check_files[name] = lines
+        self.ops.append(f"check {name}")
+
+    def apply_adds(self):
+        for add in self.adds:
+            ps = self.sets[add["set"]]
+            count = 2 * ps.l * ps.n
+            x = self.machine.read_words(add["x"], count).reshape(2, ps.l, ps.n)
+            y = self.machine.read_words(add["y"], count).reshape(2, ps.l, ps.n)
+            self.machine.write_words(add["target"], add_ciphertexts(x, y, ps.q_primes))
+        self.adds = []
+
+    def dump(self, item, polys, name):
+        ps = self.sets[item["set"]]
+        count = polys * ps.l * ps.n
+        self.ops.append(f"dump {item['address']:x} {count} {name}")
+        self.outputs.append(dict(file=name, address_hex=f"{item['address']:x}", polys=polys,
+                                 set=item["set"], command=item.get("command"),
+                                 plaintext=None if item["plain"] is None
+                                 else [int(v) for v in item["plain"]]))
+        self.dumps[name] = self.machine.read_words(item["address"], count)
+
+
+def _check_lines(address, words):
+    base = address // 4
+    return [(base + i, int(w), 0xFFFFFFFF) for i, w in enumerate(words)]
+
+
+def build(spec, seed=None, trace_workspace=False):
+    """Run a case spec through the model; return the builder with every file's content."""
+    seed = spec.get("seed", 1) if seed is None else seed
+    builder = CaseBuilder(spec, seed, trace_workspace)
+    builder.check_files = {}
+    builder.dumps = {}
+    kind = spec.get("plaintext", "uniform")
+
+    if "circuit" in spec:
+        build_circuit(builder, spec["circuit"])
+        return builder
+
+    for entry in spec["commands"]:
+        opcode = OPCODES[entry["op"]]
+        s = entry.get("set", 0)
+        if entry.get("inputs") == "scale_edge":
+            ct_a, ct_b = scale_edge_inputs(builder.sets[s], builder.rng)
+            a = dict(address=builder.place(ct_a), plain=None, set=s)
+            b = dict(address=builder.place(ct_b), plain=None, set=s)
+        else:
+            a = builder.fresh(s, entry.get("plaintext", kind))
+            b = builder.fresh(s, entry.get("plaintext", kind))
+        builder.add_command(opcode, s, a, b)
+
+    builder.finish_layout()
+    builder.start_machine()
+    builder.submit(len(builder.commands))
+    for command in builder.commands:
+        builder.dump(builder.result(command), command["polys"], f"out{command['index']}.hex")
+    builder.ops.append("end")
+    return builder
+
+
+def build_circuit(builder, circuit):
+    """Depth-5 AND/XOR circuit: ANDs on the engine, XORs as testbench additions."""
+    rng = np.random.default_rng(builder.seed + 1000)
+    kind = circuit.get("encoding", "bit")
+    width = circuit.get("ands_per_level", 2)
+    depth = circuit.get("depth", CIRCUIT_DEPTH)
+    wires = [dict(builder.fresh(0, kind), depth=0) for _ in range(circuit.get("inputs", 8))]
+
+    # plan the gates first, memory for XOR buffers is allocated as they appear
+    levels = []
+    for level in range(1, depth + 1):
+        gates = []
+        for _ in range(width):
+            previous = [w for w in wires if w["depth"] == level - 1]
+            older = [w for w in wires if w["depth"] < level]
+            left = previous[rng.integers(len(previous))]
+            partners = [w for w in older if w is not left]
+            right = partners[rng.integers(len(partners))]
+            operands = []
+            for operand in (left, right):
+                if rng.integers(2):
+                    other = older[rng.integers(len(older))]
+                    if other is not operand:
+                        operand = dict(builder.xor(operand, other), depth=operand["depth"])
+                operands.append(operand)
+            command = builder.add_command(OP_MUL_RELIN, 0, operands[0], operands[1])
+            gates.append(command)
+        levels.append((builder.ops[:], gates))
+        builder.ops = []
+        for command in gates:
+            wires.append(dict(builder.result(command), depth=level))
+        levels[-1] = levels[-1] + (builder.adds[:], builder.pending_checks[:])
+        builder.adds = []
+        builder.pending_checks = []
+
+    last = [w for w in wires if w["depth"] == depth]
+    final = last[0]
+    for other in last[1:]:
+        final = dict(builder.xor(final, other), depth=depth)
+    final_ops = builder.ops[:]
+    final_adds = builder.adds[:]
+    final_checks = builder.pending_checks[:]
+    builder.ops = []
+    builder.adds = []
+    builder.pending_checks = []
+
+    builder.finish_layout()
+    builder.start_machine()
+    ps = builder.sets[0]
+    for entry, p in zip(ps.q_entries, ps.q_primes):
+        builder.ops.append(f"prime {entry} {p:x}")
+    count = 0
+    for add_ops, gates, adds, checks in levels:
+        builder.ops += add_ops
+        builder.adds = adds
+        builder.apply_adds()
+        builder.pending_checks = checks
+        count += len(gates)
+        builder.submit(count)
+    builder.ops += final_ops
+    builder.adds = final_adds
+    builder.apply_adds()
+    lines = []
+    for address, size in final_checks:
+        lines += _check_lines(address, builder.machine.read_words(address, size))
+    name = f"check{builder.check_count}.hex"
+    builder.check_files[name] = lines
+    builder.ops.append(f"check {name}")
+
+    for command in builder.commands:
+        builder.dump(builder.result(command), 2, f"out{command['index']}.hex")
+    builder.dump(final, 2, "final.hex")
+    builder.ops.append("end")
+    builder.circuit_levels = [[c["index"] for c in gates] for _, gates, _, _ in levels]
+
+
+def decrypt_outputs(builder):
+    """Decrypt every dump with the model and return (name, ok, budget) rows."""
+    rows = []
+    for output in builder.outputs:
+        if output["plaintext"] is None:
+            continue
+        ps = builder.sets[output["set"]]
+        words = builder.dumps[output["file"]].reshape(output["polys"], ps.l, ps.n)
+        plain, budget = decrypt(ps, builder.secrets[output["set"]], words)
+        rows.append((output["file"], bool(np.array_equal(plain, output["plaintext"])), budget))
+    return rows
+
+
+def timeout_cycles(builder):
+    """A generous watchdog: four times a serial estimate at four butterflies and 128-bit beats."""
+    total = 0
+    for command in builder.commands:
+        ps = builder.sets[command["set"]]
+        limbs = 8 * ps.l + 2 * ps.dnum * (ps.l + ps.alpha) + command["polys"] * ps.l
+        limbs += 2 * sum(count for _, _, count in workspace_limbs(ps))
+        total += butterflies(ps, command["opcode"]) // 4 + limbs * ps.n // 4
+    return 4 * total + 200000
+
+
+def write(builder, out_dir, name, model_dumps=False):
+    """Write the case directory, with the model's dump files if model_dumps."""
+    os.makedirs(out_dir, exist_ok=True)
+    path = lambda file: os.path.join(out_dir, file)
+
+    with open(path("regs.hex"), "w") as handle:
+        for offset, value in builder.register_writes(len(builder.commands)):
+            handle.write(f"{offset:04x} {value:08x}\n")
+
+    with open(path("mem.hex"), "w") as handle:
+        for address, values in builder.regions:
+            handle.write(f"@{address // 4:x}\n")
+            handle.write("".join(f"{int(v):08x}\n" for v in values))
+
+    with open(path("ops.txt"), "w") as handle:
+        handle.write("\n".join(builder.ops) + "\n")
+
+    for file, lines in builder.check_files.items():
+        with open(path(file), "w") as handle:
+            handle.write("".join(f"{a:08x} {d:08x} {m:08x}\n" for a, d, m in lines))
+
+    ps = builder.sets[builder.commands[0]["set"]]
+    total_butterflies = sum(butterflies(builder.sets[c["set"]], c["opcode"])
+                            for c in builder.commands)
+    config = [
+        ("logn", ps.logn), ("l", ps.l), ("k", ps.k), ("dnum", ps.dnum), ("t", ps.t),
+        ("timeout_cycles", timeout_cycles(builder)),
+        ("mem_words_log2", builder.mem_words_log2),
+        ("n_commands", len(builder.commands)),
+        ("butterfly_bound", -(-total_butterflies // 16)),
+        ("butterflies", total_butterflies),
+        ("n_sets", len(builder.sets)),
+        ("seed", builder.seed),
+        ("cmd_base_hex", f"{CMD_BASE:x}"), ("cpl_base_hex", f"{CPL_BASE:x}"),
+        ("ring_log2size", builder.ring_log2),
+        ("ws_base_hex", f"{builder.ws_base:x}"),
+        ("ws_bytes_hex", f"{max(workspace_bytes(p) for p in builder.sets):x}"),
+        ("const_words", len(builder.ram.words)),
+    ]
+    # every byte range the engine may write: records, outputs, workspace
+    windows = [(CPL_BASE, CPL_BASE + (RECORD_BYTES << builder.ring_log2))]
+    for command in builder.commands:
+        ps = builder.sets[command["set"]]
+        size = 4 * command["polys"] * ps.l * ps.n
+        windows.append((command["out"], command["out"] + size))
+    workspace = max(workspace_bytes(p) for p in builder.sets)
+    windows.append((builder.ws_base, builder.ws_base + workspace))
+    with open(path("case.cfg"), "w") as handle:
+        handle.write("".join(f"{key} {value}\n" for key, value in config))
+        handle.write("".join(f"wr_window_hex {low:x} {high:x}\n" for low, high in windows))
+
+    expect = dict(
+        case=name, seed=builder.seed,
+        sets=[dict(logn=p.logn, l=p.l, k=p.k, dnum=p.dnum, t=p.t, q_primes=p.q_primes,
+                   b_primes=p.b_primes, p_primes=p.p_primes,
+                   secret=[int(v) for v in builder.secrets[index]])
+              for index, p in enumerate(builder.sets)],
+        commands=[dict(index=c["index"], op=c["opcode"], set=c["set"], tag=c["tag"],
+                       a_hex=f"{c['a']['address']:x}", b_hex=f"{c['b']['address']:x}",
+                       key_hex=f"{c['key']:x}", out_hex=f"{c['out']:x}")
+                  for c in builder.commands],
+        outputs=builder.outputs,
+    )
+    if hasattr(builder, "circuit_levels"):
+        expect["circuit_levels"] = builder.circuit_levels
+    with open(path("expect.json"), "w") as handle:
+        json.dump(expect, handle)
+
+    if model_dumps:
+        for file, words in builder.dumps.items():
+            with open(path(file), "w") as handle:
+                handle.write("".join(f"{int(w):08x}\n" for w in words))
+
+    if builder.trace_workspace:
+        for index, placed in enumerate(builder.machine.traces):
+            with open(path(f"workspace{index}.hex"), "w") as handle:
+                for region, (address, words) in placed.items():
+                    handle.write("".join(f"{a:08x} {d:08x} {m:08x}\n"
+                                         for a, d, m in _check_lines(address, words)))
