@@ -1,0 +1,52 @@
+# Sulmona-FHE build and check targets. See README.rst for what each runs.
+
+BUILD   ?= build
+PYTHON  ?= python3
+JOBS    ?= 2
+RTL_F   := rtl/sm_top.f
+TOP     := sm_top
+
+# shipped builds: name and parameter overrides
+BUILDS        := default b4 b8 logn12 logn13 l2 axi128
+G_default     :=
+G_b4          := BUTTERFLIES=4
+G_b8          := BUTTERFLIES=8
+G_logn12      := LOGN_MAX=12
+G_logn13      := LOGN_MAX=13
+G_l2          := L_MAX=2
+G_axi128      := AXI_DATA_W=128
+
+vl_g    = $(foreach g,$(G_$(1)),-G$(g))
+slang_g = $(foreach g,$(G_$(1)),-G $(g))
+
+.PHONY: all lint elab test test-unit test-top formal e2e util synth pnr clean ci
+
+all: lint elab test
+
+ci: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP) $(call vl_g,$*)
+	slang --quiet -f $(RTL_F) --top $(TOP) $(call slang_g,$*)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+test:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests
+
+test-unit:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests -k unit
+
+test-top:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests -k top
+
+formal:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests/test_formal.py
+
+clean:
+	rm -rf $(BUILD)

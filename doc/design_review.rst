@@ -1,0 +1,138 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had not written it and
+who had only the requirements and the plan. They worked concrete cases through
+it and reported faults they could show. A second reading of the plan added the
+last four rows. The table keeps each case, its severity, the fix now in the
+design, and the test or run that covers it. "Not yet covered" means the test is
+planned in ``doc/testplan.rst`` but has not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - MUL_RELIN at N = 2^14, l = 8, k = 10. One ready flag for the whole c2
+       tensor region lets SCALE c2 start after the first of 18 stores, with 16
+       stale limbs. Waiting for all writers instead makes MODUP wait on passes
+       queued behind it, which deadlocks.
+     - serious
+     - A ready bit per workspace limb, set when every write to the limb has its
+       response. c' and acc are split per polynomial.
+     - Top-level MUL_RELIN with workspace write responses delayed by thousands
+       of cycles (``+bdelay``); scoreboard assertion in ``sm_seq_chk``. Not yet
+       covered at the top level.
+   * - 2
+     - l = 8, dnum = 5. Digits of ceil(l/dnum) primes leave the last digit
+       empty, so its MODUP never completes and the ring hangs.
+     - serious
+     - Balanced split: the first l mod dnum digits get one prime more. The
+       model uses the same rule.
+     - Cases ``mulrelin_l8_d5``, ``_d6``, ``_d7`` and ``mulrelin_l4_d3``.
+   * - 3
+     - A 64-entry ring at a page start. A 16-beat fetch of the last descriptor
+       crosses into the next 4 KiB page, and a 16-beat record write overwrites
+       480 bytes after the record.
+     - serious
+     - Bursts stop at the transfer end and at every 4 KiB boundary. A
+       descriptor is 2 beats (4 at 128 bits) and a record 1 (2).
+     - Memory BFM checks every burst against 4 KiB and the declared write
+       windows; ring wrap test ``ring_wrap``. Not yet covered at the top level.
+   * - 4
+     - Command 7 aborts on a key-fetch SLVERR, command 8 reads its output, gets
+       an older ciphertext and reports done.
+     - serious
+     - Any record other than done halts the ring until the host resumes it.
+     - ``slverr_key_fetch`` with a chained command behind it. Not yet covered.
+   * - 5
+     - Reset in mid-burst with the memory side not reset. The next descriptor
+       fetch reuses ID 0 and takes stale beats, and a new write burst completes
+       an old one.
+     - serious
+     - Both AXI interfaces share the block's reset with the ``ARESETn``
+       meaning. The testbench resets its BFMs with the block.
+     - ``reset_mid_traffic`` and ``axil_first_cycle_after_reset``. Not yet
+       covered.
+   * - 6
+     - A Barrett stage with a 32x32 multiply followed by the 33-bit
+       subtraction takes about 3.0 ns against 2.78 ns, in every multiplier.
+     - serious
+     - Stage 3 forms only the low bits of qhat p, and stage 4 does the one
+       subtraction with the r, r - p, r - 2p select.
+     - ``make synth`` timing of ``sm_modmul``. Not yet covered.
+   * - 7
+     - A single MODDOWN column pass after the last key index reads 40 limbs, a
+       tail of at least 82 k cycles (182 k at 128 bits).
+     - medium
+     - PCONV runs once the P indices are stored, and FINISH completes each q
+       limb after its inverse NTT. No tail remains.
+     - Utilization measurement (``make util``). Not yet covered.
+   * - 8
+     - Program order NTT, TENSOR, INTT, NTT leaves sm_ntt idle while TENSOR
+       and KEYIP run, about 52 k cycles.
+     - medium
+     - The forward NTTs of index j + 1 are issued before the inverse NTTs of
+       index j, and some key NTTs before SCALE c2.
+     - Utilization measurement. Not yet covered.
+   * - 9
+     - Full synthesis with the scratchpad in flops needs about 8.4 M flops, and
+       a fixed 17 x 4 converter cannot shrink for a reduced layout build.
+     - serious
+     - The RAM wrapper maps banks and the constant RAM to macros and the
+       hierarchy is kept. sm_bconv scales with L_MAX and BUTTERFLIES.
+     - ``make synth``. Not yet covered.
+   * - 10
+     - SCALE needs 8 x 10 q to B and 10 x 8 B to q constants in one pass,
+       18 rows against 16 x 17.
+     - low
+     - SCALE runs as two column passes, SCALE_A (q and B to B) and SCALE_B
+       (B to q), with z in the workspace.
+     - sm_bconv unit bench at l = 8, k = 10.
+   * - 11
+     - Twenty seeds of the depth-5 circuit take about 34 M cycles, too long
+       for the quick suite.
+     - serious
+     - CI runs one seed and ``make e2e`` runs every seed as parallel jobs and
+       prints the misses.
+     - ``make e2e``. Not yet covered.
+   * - 12
+     - SLVERR on a key fetch while SCALE c0 runs in sm_bconv and sm_ntt is in
+       a pass. Nothing cancels the running passes, the column queue waits for
+       tiles that are never fetched, and an old NTT completion is counted for
+       the next command's pass.
+     - serious
+     - Abort handshake: sm_seq raises ``abort``, every unit drops its passes
+       and reports idle once nothing is outstanding, and only then is the
+       scoreboard cleared and the record written.
+     - ``slverr_key_fetch``. Not yet covered.
+   * - 13
+     - The last beat of a LOAD is accepted from AXI but waits for its bank.
+       The LOAD is counted complete, the NTT takes the group and reads a stale
+       word, and the held write later lands over transformed data.
+     - serious
+     - A read transfer completes only when its last word has been accepted by
+       the scratchpad, for limb loads and tile loads alike.
+     - sm_dma unit bench with a stalling scratchpad port. Top level not yet
+       covered.
+   * - 14
+     - A record write gets SLVERR. The plan does not say whether the engine
+       retries the slot, skips it, or reuses it for the next command.
+     - medium
+     - ``FATAL_CLEAR`` rewrites the same record to the same slot. The indices
+       advance only after an OKAY response.
+     - sm_cmd unit bench. Top level not yet covered.
+   * - 15
+     - Table writes between two queued commands are accepted while the second
+       descriptor is fetched, so it runs with mixed old and new constants.
+     - serious
+     - ``ACTIVE`` covers every submitted command without a record, from the
+       doorbell on. Table writes are refused all that time unless the ring is
+       halted.
+     - sm_cmd unit bench; ``table_write_while_active``. Top level not yet
+       covered.

@@ -1,0 +1,8 @@
+# Elaboration check: the whole design, no latch, loop, undriven or multiply driven net
+read_slang -f rtl/sm_top.f --top sm_top
+hierarchy -check -top sm_top
+proc
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
+flatten
+opt_clean
+check -assert
