@@ -24,6 +24,7 @@ rtl/seq/sm_seq_queue.v
 rtl/seq/sm_seq_sb.v
 rtl/seq/sm_seq_ready.v
 rtl/seq/sm_seq_rom.v
+rtl/seq/sm_seq_decode.v
 rtl/seq/sm_seq_expand.v
 rtl/seq/sm_seq_issue.v
 rtl/seq/sm_seq.v

@@ -1,0 +1,260 @@
+#!/usr/bin/env python3
+"""Write the sm_seq bench cases: command lists, table images, expected pass streams and tokens."""
+
+import argparse
+import os
+import random
+
+import seqref as r
+
+LOGN_MAX = 14
+L_MAX = 8
+
+
+def fits(logn, l, dnum, k):
+    """Whether a set is within the limits of the build under test."""
+    return logn <= LOGN_MAX and l <= L_MAX and k <= L_MAX + 2
+CFG_WORDS = 16
+AXI_ADDR_W = 40
+
+
+def table_image(seed):
+    rng = random.Random(seed)
+    return [[rng.getrandbits(32) for _ in range(7)] for _ in range(32)]
+
+
+def pack(fields):
+    """Fields as (value, width) from the most significant one down."""
+    v = 0
+    for value, width in fields:
+        assert 0 <= value < (1 << width), (value, width)
+        v = (v << width) | value
+    return v
+
+
+def hexline(value, width):
+    return f"{value:0{(width + 3) // 4}x}"
+
+
+class Case:
+    def __init__(self, name, sets, seed=1):
+        self.name = name
+        self.sets = sets + [r.ParamSet(12, 1, 1, 1, valid=False)] * (8 - len(sets))
+        self.table = table_image(seed)
+        self.commands = []
+
+    def add(self, cmd):
+        self.commands.append(cmd)
+
+    def write(self, root):
+        path = os.path.join(root, self.name)
+        os.makedirs(path, exist_ok=True)
+        streams = {u: [] for u in ("ntt", "mac", "ld", "st", "col", "mem")}
+        cfg = [len(self.commands)]
+        for cmd in self.commands:
+            ps = self.sets[cmd.set_index]
+            status = r.validate(cmd.opcode, ps, cmd, LOGN_MAX, L_MAX)
+            passes = []
+            written = {}
+            if status == r.ST_DONE:
+                passes = r.expand(cmd.opcode, ps, cmd, self.table)
+                r.check_program(passes)
+                written = r.execute(passes, ps)
+                if cmd.abort_after:
+                    status = r.ST_AXI_ERROR
+            counts = {u: 0 for u in streams}
+            for p in passes:
+                u = p["unit"]
+                counts[u] += 1
+                if u == "ntt":
+                    v = pack([(p["slot"], 4), (p["inverse"], 1), (p["logn"], 5), (p["p"], 32),
+                              (p["mu"], 32), (p["root"], 32), (p["n_inv"], 32)])
+                    streams[u].append(hexline(v, 138))
+                elif u == "mac":
+                    slots = 0
+                    for i, s in enumerate(p["slots"]):
+                        slots |= s << (4 * i)
+                    v = pack([(p["op"], 2), (slots, 32), (p["ndig"], 2), (p["acc_in"], 1),
+                              (p["logn"], 5), (p["p"], 32), (p["mu"], 32), (p["half_p"], 32),
+                              (p["p_inv"], 32)])
+                    streams[u].append(hexline(v, 170))
+                elif u in ("ld", "st"):
+                    v = pack([(p["write"], 1), (p["addr"], 40), (p["words"], 16), (p["slot"], 4),
+                              (p["word"], 16)])
+                    streams[u].append(hexline(v, 77))
+                else:
+                    v = pack([(p["kind"], 3), (p["digit"], 3), (p["dir"], 13), (p["logn"], 5),
+                              (p["in_base"], 40), (p["out_base"], 40)])
+                    streams[u].append(hexline(v, 104))
+            if not cmd.abort_after:
+                for addr in sorted(written):
+                    streams["mem"].append(hexline(pack([(addr, 40), (written[addr], 32)]), 72))
+                    counts["mem"] += 1
+            cfg += [cmd.opcode, cmd.set_index, cmd.addr_a, cmd.addr_b, cmd.addr_key, cmd.addr_out,
+                    cmd.ws_base, status, cmd.abort_after, counts["ntt"], counts["mac"],
+                    counts["ld"], counts["st"], counts["col"], counts["mem"], 0]
+        with open(os.path.join(path, "cfg.hex"), "w") as f:
+            f.write("\n".join(f"{w:016x}" for w in cfg) + "\n")
+        with open(os.path.join(path, "sets.hex"), "w") as f:
+            f.write("\n".join(f"{w:08x}" for ps in self.sets for w in ps.words()) + "\n")
+        with open(os.path.join(path, "tbl.hex"), "w") as f:
+            f.write("\n".join(f"{w:08x}" for e in self.table for w in e) + "\n")
+        for u, lines in streams.items():
+            with open(os.path.join(path, f"{u}.hex"), "w") as f:
+                f.write("\n".join(lines) + ("\n" if lines else ""))
+        return len(self.commands)
+
+
+MB = 1 << 20
+
+
+def addresses(slot):
+    """Disjoint 4 KiB aligned regions for command number slot of a case."""
+    base = (slot + 1) * 64 * MB + (0x5 << 32)
+    return dict(addr_a=base, addr_b=base + 8 * MB, addr_key=base + 16 * MB,
+                addr_out=base + 32 * MB, ws_base=base + 40 * MB)
+
+
+def command(op, set_index, slot, abort_after=0, **override):
+    a = addresses(slot)
+    a.update(override)
+    return r.Command(op, set_index, a["addr_a"], a["addr_b"], a["addr_key"], a["addr_out"],
+                     a["ws_base"], abort_after)
+
+
+RELIN_SETS = [
+    (12, 1, 1, 1), (12, 2, 1, 3), (13, 3, 2, 4), (12, 4, 3, 5), (14, 8, 2, 10), (12, 8, 5, 10),
+    (12, 8, 8, 10), (13, 5, 4, 7), (12, 7, 3, 9), (14, 6, 6, 8), (12, 8, 1, 10), (12, 2, 2, 4),
+    (13, 8, 7, 9), (12, 4, 4, 6),
+]
+MUL_SETS = [(12, 1, 1, 1), (14, 8, 2, 10), (13, 3, 2, 4), (12, 8, 8, 10)]
+
+
+def cases():
+    out = []
+    for i, (logn, l, dnum, k) in enumerate(RELIN_SETS):
+        if not fits(logn, l, dnum, k):
+            continue
+        c = Case(f"relin_l{l}_d{dnum}_k{k}", [r.ParamSet(logn, l, k, dnum, q_first=i % 5,
+                                                         consts=100 * i)], seed=10 + i)
+        c.add(command(r.OP_MUL_RELIN, 0, 0))
+        out.append(c)
+    for i, (logn, l, dnum, k) in enumerate(MUL_SETS):
+        if not fits(logn, l, dnum, k):
+            continue
+        c = Case(f"mul_l{l}_d{dnum}_k{k}", [r.ParamSet(logn, l, k, dnum, q_first=3)], seed=40 + i)
+        c.add(command(r.OP_MUL, 0, 0))
+        out.append(c)
+
+    # back-to-back commands switching parameter sets, and the bases placed apart
+    c = Case("chain", [r.ParamSet(12, 3, 4, 2), r.ParamSet(13, 5, 7, 3, q_first=10, b_first=0,
+                                                           p_first=20, consts=4000),
+                       r.ParamSet(12, 2, 3, 1, q_first=29, b_first=20, p_first=26)], seed=50)
+    c.add(command(r.OP_MUL, 0, 0))
+    c.add(command(r.OP_MUL_RELIN, 1, 1))
+    c.add(command(r.OP_MUL_RELIN, 2, 2))
+    c.add(command(r.OP_MUL, 1, 3))
+    c.add(command(r.OP_MUL_RELIN, 0, 4))
+    out.append(c)
+
+    # parameter-set checks: each bad field alone, then the boundary values that pass
+    good = r.ParamSet(12, 3, 4, 2)
+    bad_sets = [
+        r.ParamSet(12, 3, 4, 2, valid=False),
+        r.ParamSet(11, 3, 4, 2),
+        r.ParamSet(15, 3, 4, 2),
+        r.ParamSet(12, 0, 4, 1),
+        r.ParamSet(12, 9, 4, 2),
+        r.ParamSet(12, 3, 4, 0),
+        r.ParamSet(12, 3, 4, 4),
+    ]
+    c = Case("check_a", [good] + bad_sets, seed=60)
+    c.add(command(0, 0, 0))
+    c.add(command(3, 0, 1))
+    c.add(command(0x82, 0, 2))
+    for s in range(1, 8):
+        c.add(command(r.OP_MUL_RELIN, s, s + 2))
+    c.add(command(r.OP_MUL_RELIN, 0, 10))
+    out.append(c)
+
+    bad_sets = [
+        r.ParamSet(12, 3, 0, 2),
+        r.ParamSet(12, 3, 11, 2),
+        r.ParamSet(12, 3, 4, 2, t=1),
+        r.ParamSet(12, 3, 4, 2, t=(1 << 17) + 2),
+        r.ParamSet(12, 3, 4, 2, q_first=30, b_first=0, p_first=10),
+        r.ParamSet(12, 3, 8, 2, q_first=0, b_first=25, p_first=10),
+        r.ParamSet(12, 3, 4, 2, q_first=0, b_first=3, p_first=31),
+    ]
+    c = Case("check_b", [good] + bad_sets, seed=61)
+    for s in range(1, 8):
+        c.add(command(r.OP_MUL, s, s))
+    c.add(command(r.OP_MUL, 0, 9))
+    out.append(c)
+
+    edge_sets = [
+        r.ParamSet(12, 3, 4, 2, t=0),
+        r.ParamSet(12, 3, 4, 1, consts=8188),
+        r.ParamSet(12, 3, 4, 1, consts=8187, t=2),
+        r.ParamSet(14, 3, 4, 2, q_first=29, b_first=0, p_first=30, t=(1 << 17) + 1),
+        r.ParamSet(12, 8, 10, 8, q_first=0, b_first=8, p_first=31),
+        r.ParamSet(12, 8, 10, 8, q_first=0, b_first=22, p_first=18),
+    ]
+    c = Case("check_c", [good] + edge_sets, seed=62)
+    c.add(command(r.OP_MUL, 1, 0))
+    c.add(command(r.OP_MUL, 2, 1))
+    c.add(command(r.OP_MUL, 3, 2))
+    c.add(command(r.OP_MUL_RELIN, 4, 3))
+    c.add(command(r.OP_MUL_RELIN, 5, 4))
+    c.add(command(r.OP_MUL_RELIN, 6, 5))
+    c.add(command(r.OP_MUL_RELIN, 0, 6, addr_a=addresses(6)["addr_a"] + 0x800))
+    c.add(command(r.OP_MUL_RELIN, 0, 7, addr_b=addresses(7)["addr_b"] + 0x40))
+    c.add(command(r.OP_MUL_RELIN, 0, 8, addr_out=addresses(8)["addr_out"] + 4))
+    c.add(command(r.OP_MUL_RELIN, 0, 9, addr_key=addresses(9)["addr_key"] + 0x1000 - 4))
+    c.add(command(r.OP_MUL, 0, 10, addr_key=addresses(10)["addr_key"] + 0x10))
+    c.add(command(r.OP_MUL, 0, 11, addr_out=addresses(11)["addr_out"] + 0x100))
+    out.append(c)
+
+    # the limits of the build
+    lim = [r.ParamSet(LOGN_MAX, L_MAX, L_MAX + 2, min(2, L_MAX)),
+           r.ParamSet(LOGN_MAX + 1, L_MAX, L_MAX + 2, 1),
+           r.ParamSet(LOGN_MAX, L_MAX + 1, 2, 1),
+           r.ParamSet(LOGN_MAX, L_MAX, L_MAX + 3, 1),
+           r.ParamSet(LOGN_MAX, L_MAX, 2, L_MAX)]
+    c = Case("limits", lim, seed=65)
+    for s in range(len(lim)):
+        c.add(command(r.OP_MUL_RELIN, s, s))
+    out.append(c)
+
+    # DMA error in the middle of a command, each time followed by a clean one
+    c = Case("abort", [r.ParamSet(12, 4, 6, 2), r.ParamSet(13, 3, 4, 3, q_first=12)], seed=70)
+    c.add(command(r.OP_MUL_RELIN, 0, 0, abort_after=150))
+    c.add(command(r.OP_MUL_RELIN, 0, 1))
+    c.add(command(r.OP_MUL_RELIN, 1, 2, abort_after=3))
+    c.add(command(r.OP_MUL, 1, 3))
+    c.add(command(r.OP_MUL, 0, 4, abort_after=40))
+    c.add(command(r.OP_MUL_RELIN, 1, 5, abort_after=225))
+    c.add(command(r.OP_MUL_RELIN, 1, 6))
+    out.append(c)
+    return out
+
+
+def main():
+    global LOGN_MAX, L_MAX
+    ap = argparse.ArgumentParser()
+    ap.add_argument("out")
+    ap.add_argument("--logn-max", type=int, default=LOGN_MAX)
+    ap.add_argument("--l-max", type=int, default=L_MAX)
+    args = ap.parse_args()
+    LOGN_MAX = args.logn_max
+    L_MAX = args.l_max
+    names = []
+    for c in cases():
+        c.write(args.out)
+        names.append(c.name)
+    with open(os.path.join(args.out, "cases.txt"), "w") as f:
+        f.write("\n".join(names) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,75 @@
+#!/bin/sh
+# Build and run the sm_seq unit bench on two builds; prints "N passed, M failed".
+set -e
+ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+BUILD=${BUILD:-$ROOT/build/unit_seq}
+RTL=${RTL:-$ROOT/rtl}
+SEEDS=${SEEDS:-"1 2 3"}
+CONFIGS=${CONFIGS:-"14_8 12_4"}
+mkdir -p "$BUILD"
+
+passed=0
+failed=0
+for config in $CONFIGS; do
+  logn_max=${config%_*}
+  l_max=${config#*_}
+  out="$BUILD/$config"
+  mkdir -p "$out"
+  python3 "$ROOT/dv/unit/seq/gen.py" "$out/cases" --logn-max "$logn_max" --l-max "$l_max"
+
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    --top-module tb_seq -GLOGN_MAX="$logn_max" -GL_MAX="$l_max" \
+    -Mdir "$out/obj" -o tb_seq -I"$RTL" \
+    "$RTL/common/sm_fifo.v" \
+    "$RTL/seq/sm_seq_rom.v" \
+    "$RTL/seq/sm_seq_decode.v" \
+    "$RTL/seq/sm_seq_expand.v" \
+    "$RTL/seq/sm_seq_queue.v" \
+    "$RTL/seq/sm_seq_sb.v" \
+    "$RTL/seq/sm_seq_ready.v" \
+    "$RTL/seq/sm_seq_issue.v" \
+    "$RTL/seq/sm_seq.v" \
+    "$RTL/seq/sm_seq_chk.sv" \
+    "$ROOT/dv/unit/seq/tb_seq.sv" > "$out/build.log" 2>&1; then
+    cat "$out/build.log"
+    echo "build $config failed"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  for name in $(cat "$out/cases/cases.txt"); do
+    for seed in $SEEDS; do
+      log="$out/$name.$seed.log"
+      timeout 600 "$out/obj/tb_seq" +case="$out/cases/$name" +seed="$seed" > "$log" 2>&1 || true
+      result=$(grep '^RESULT ' "$log" | tail -n 1)
+      if [ -z "$result" ]; then
+        echo "$config $name seed $seed: no result (see $log)"
+        failed=$((failed + 1))
+        continue
+      fi
+      p=$(echo "$result" | cut -d' ' -f2)
+      f=$(echo "$result" | cut -d' ' -f3)
+      passed=$((passed + p))
+      failed=$((failed + f))
+      if [ "$f" != "0" ]; then
+        echo "$config $name seed $seed: FAIL (see $log)"
+      fi
+    done
+  done
+done
+# utilization point under the timing model of the fake units
+perf_case="$BUILD/14_8/cases/relin_l8_d2_k10"
+if [ -d "$perf_case" ]; then
+  log="$BUILD/14_8/perf.log"
+  timeout 900 "$BUILD/14_8/obj/tb_seq" +case="$perf_case" +seed=1 +perf > "$log" 2>&1 || true
+  grep '^PERF' "$log" || true
+  if grep -q '^RESULT 1 0' "$log"; then
+    passed=$((passed + 1))
+  else
+    echo "utilization check: FAIL (see $log)"
+    failed=$((failed + 1))
+  fi
+fi
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,541 @@
+// Bound checker of sm_seq. Handshake rules, the abort protocol, command
+// accounting, and two data-flow properties kept from the ports alone: a slot
+// is never accessed against a running writer, and a workspace limb is read
+// only after every write to it has finished.
+module sm_seq_chk #(
+    parameter LOGN_MAX   = 14,
+    parameter AXI_ADDR_W = 40
+) (
+    input clk,
+    input rst_n,
+
+    input       cmd_valid,
+    input       cmd_ready,
+    input       cpl_valid,
+    input       cpl_ready,
+    input [1:0] cpl_status,
+
+    input                  x_valid,
+    input                  x_ready,
+    input                  x_write,
+    input [AXI_ADDR_W-1:0] x_addr,
+    input [  LOGN_MAX-3:0] x_words,
+    input [           3:0] x_slot,
+    input [  LOGN_MAX-4:0] x_word,
+    input [           7:0] x_tag,
+    input                  x_rd_done,
+    input [           7:0] x_rd_done_tag,
+    input                  x_wr_done,
+    input [           7:0] x_wr_done_tag,
+
+    input        ntt_valid,
+    input        ntt_ready,
+    input [ 3:0] ntt_slot,
+    input        ntt_inverse,
+    input [31:0] ntt_p,
+    input [31:0] ntt_mu,
+    input [31:0] ntt_root,
+    input [31:0] ntt_n_inv,
+    input        ntt_done,
+
+    input        mac_valid,
+    input        mac_ready,
+    input [ 1:0] mac_op,
+    input [31:0] mac_slots,
+    input [ 1:0] mac_ndig,
+    input        mac_acc_in,
+    input [31:0] mac_p,
+    input [31:0] mac_mu,
+    input [31:0] mac_half_p,
+    input [31:0] mac_p_inv,
+    input        mac_done,
+
+    input                  col_valid,
+    input                  col_ready,
+    input [           2:0] col_kind,
+    input [           2:0] col_digit,
+    input [AXI_ADDR_W-1:0] col_in_base,
+    input [AXI_ADDR_W-1:0] col_out_base,
+    input                  col_done,
+
+    input dma_err_valid,
+    input unit_abort,
+    input dma_idle,
+    input ntt_idle,
+    input mac_idle,
+    input col_idle,
+
+    // latched set and internal state
+    input                  running,
+    input [           4:0] logn,
+    input [           3:0] prm_l,
+    input [           3:0] prm_k,
+    input [           3:0] prm_alpha,
+    input [           3:0] digit_small,
+    input [           3:0] digit_extra,
+    input [AXI_ADDR_W-1:0] addr_ws,
+    input [      10*6-1:0] sb_wr_app,
+    input [      10*6-1:0] sb_rd_app,
+    input [      10*6-1:0] sb_wr_cmp,
+    input [      10*6-1:0] sb_rd_cmp
+);
+
+  localparam AW = AXI_ADDR_W;
+  localparam NS = 10;
+  localparam WS_LIMBS = 256;
+  localparam ST_DONE = 2'd0;
+  localparam MAC_TENSOR = 2'd0;
+  localparam MAC_KEYIP = 2'd1;
+  localparam COL_LIFT = 3'd0;
+  localparam COL_SCALE_A = 3'd1;
+  localparam COL_SCALE_B = 3'd2;
+  localparam COL_MODUP = 3'd4;
+  localparam FL_DEPTH = 8;
+
+  wire ntt_fire = ntt_valid && ntt_ready;
+  wire mac_fire = mac_valid && mac_ready;
+  wire col_fire = col_valid && col_ready;
+  wire x_fire = x_valid && x_ready;
+  wire cmd_fire = cmd_valid && cmd_ready;
+  wire cpl_fire = cpl_valid && cpl_ready;
+  wire track = running && !unit_abort;
+
+  // handshakes hold until taken, an abort excepted
+  a_ntt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ntt_valid && !ntt_ready |=> unit_abort ||
+    (ntt_valid && $stable(
+      {ntt_slot, ntt_inverse, ntt_p, ntt_mu, ntt_root, ntt_n_inv}
+  )));
+  a_mac_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mac_valid && !mac_ready |=> unit_abort ||
+    (mac_valid && $stable(
+      {mac_op, mac_slots, mac_ndig, mac_acc_in, mac_p, mac_mu, mac_half_p, mac_p_inv}
+  )));
+  a_col_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_valid && !col_ready |=> unit_abort ||
+    (col_valid && $stable(
+      {col_kind, col_digit, col_in_base, col_out_base}
+  )));
+  a_x_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    x_valid && !x_ready |=> unit_abort ||
+    (x_valid && $stable(
+      {x_write, x_addr, x_words, x_slot, x_word, x_tag}
+  )));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_status
+  ));
+
+  // abort: nothing offered, lowered only once every unit is idle
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unit_abort |-> !ntt_valid && !mac_valid && !col_valid && !x_valid);
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      unit_abort
+  ) |-> $past(
+      dma_idle && ntt_idle && mac_idle && col_idle
+  ));
+  a_abort_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(unit_abort) |-> $past(dma_err_valid));
+
+  // one command in flight: never lost, never completed twice
+  reg cmd_open_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_open_reg <= 1'b0;
+    end else if (cmd_fire) begin
+      cmd_open_reg <= 1'b1;
+    end else if (cpl_fire) begin
+      cmd_open_reg <= 1'b0;
+    end
+  end
+
+  a_cmd_single :
+  assert property (@(posedge clk) !rst_n || !cmd_ready || !cmd_open_reg);
+  a_cpl_owned :
+  assert property (@(posedge clk) !rst_n || !cpl_valid || cmd_open_reg);
+  a_no_pass_idle :
+  assert property (@(posedge clk) !rst_n || cmd_open_reg || !(ntt_valid || mac_valid || col_valid || x_valid));
+
+  // slot shadow: a writer excludes every other access
+  reg [NS-1:0] sh_writer;
+  reg [3:0]    sh_readers [0:NS-1];
+  reg [3:0]    ntt_fl_slot [0:FL_DEPTH-1];
+  reg [2:0]    ntt_fl_wr;
+  reg [2:0]    ntt_fl_rd;
+  reg [NS-1:0] mac_fl_rd [0:FL_DEPTH-1];
+  reg [NS-1:0] mac_fl_wr [0:FL_DEPTH-1];
+  reg [2:0]    mac_fl_wptr;
+  reg [2:0]    mac_fl_rptr;
+  reg [NS-1:0] ld_busy;
+  reg [NS-1:0] st_busy;
+
+  function automatic [NS-1:0] f_onehot(input [3:0] slot);
+    f_onehot = (slot < NS) ? (NS'(1) << slot) : '0;
+  endfunction
+
+  function automatic [3:0] f_nib(input [31:0] slots, input integer i);
+    f_nib = slots[4*i+:4];
+  endfunction
+
+  // slots a MAC pass writes, and those it only reads
+  function automatic [NS-1:0] f_mac_wr(input [1:0] op, input [31:0] slots);
+    if (op == MAC_TENSOR) begin
+      f_mac_wr = f_onehot(f_nib(slots, 4)) | f_onehot(f_nib(slots, 5)) | f_onehot(f_nib(slots, 6));
+    end else if (op == MAC_KEYIP) begin
+      f_mac_wr = f_onehot(f_nib(slots, 6)) | f_onehot(f_nib(slots, 7));
+    end else begin
+      f_mac_wr = f_onehot(f_nib(slots, 3));
+    end
+  endfunction
+
+  function automatic [NS-1:0] f_mac_rd(input [1:0] op, input [31:0] slots, input [1:0] ndig,
+                                       input acc_in);
+    f_mac_rd = '0;
+    if (op == MAC_TENSOR) begin
+      for (int i = 0; i < 4; i++) f_mac_rd = f_mac_rd | f_onehot(f_nib(slots, i));
+    end else if (op == MAC_KEYIP) begin
+      for (int i = 0; i < 6; i++) begin
+        if (i < 3 * ndig) f_mac_rd = f_mac_rd | f_onehot(f_nib(slots, i));
+      end
+      if (acc_in) f_mac_rd = f_mac_rd | f_onehot(f_nib(slots, 6)) | f_onehot(f_nib(slots, 7));
+    end else begin
+      for (int i = 0; i < 3; i++) f_mac_rd = f_mac_rd | f_onehot(f_nib(slots, i));
+    end
+    f_mac_rd = f_mac_rd & ~f_mac_wr(op, slots);
+  endfunction
+
+  function automatic bit f_clash(input [NS-1:0] rd, input [NS-1:0] wr, input [NS-1:0] writer,
+                                 input [NS*4-1:0] readers);
+    f_clash = 1'b0;
+    for (int s = 0; s < NS; s++) begin
+      if (wr[s] && (writer[s] || readers[4*s+:4] != 4'd0)) f_clash = 1'b1;
+      if (rd[s] && writer[s]) f_clash = 1'b1;
+    end
+  endfunction
+
+  wire [  NS-1:0] mac_rd_now = f_mac_rd(mac_op, mac_slots, mac_ndig, mac_acc_in);
+  wire [  NS-1:0] mac_wr_now = f_mac_wr(mac_op, mac_slots);
+  wire [  NS-1:0] ntt_now = f_onehot(ntt_slot);
+  wire [  NS-1:0] x_now = f_onehot(x_slot);
+  wire [  NS-1:0] ntt_ret = f_onehot(ntt_fl_slot[ntt_fl_rd]);
+  wire [  NS-1:0] mac_ret_rd = mac_fl_rd[mac_fl_rptr];
+  wire [  NS-1:0] mac_ret_wr = mac_fl_wr[mac_fl_rptr];
+  wire [  NS-1:0] ld_ret = (track && x_rd_done) ? f_onehot(x_rd_done_tag[3:0]) : '0;
+  wire [  NS-1:0] st_ret = (track && x_wr_done) ? f_onehot(x_wr_done_tag[3:0]) : '0;
+
+  wire [NS*4-1:0] readers_flat;
+  genvar g;
+  generate
+    for (g = 0; g < NS; g = g + 1) begin : g_flat
+      assign readers_flat[4*g+:4] = sh_readers[g];
+    end
+  endgenerate
+
+  // the accesses of passes starting in the same cycle must not clash either
+  wire [NS-1:0] start_wr = (ntt_fire ? ntt_now : '0) | (mac_fire ? mac_wr_now : '0) |
+                           (x_fire && !x_write ? x_now : '0);
+  wire [NS-1:0] start_rd = (mac_fire ? mac_rd_now : '0) | (x_fire && x_write ? x_now : '0);
+
+  a_slot_ntt :
+  assert property (@(posedge clk) disable iff (!rst_n) ntt_fire |-> !f_clash(
+      '0, ntt_now, sh_writer, readers_flat
+  ));
+  a_slot_mac :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_fire |-> !f_clash(
+      mac_rd_now, mac_wr_now, sh_writer, readers_flat
+  ));
+  a_slot_x :
+  assert property (@(posedge clk) disable iff (!rst_n) x_fire |-> !f_clash(
+      x_write ? x_now : '0, x_write ? '0 : x_now, sh_writer, readers_flat
+  ));
+  a_slot_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ntt_fire ? 1 : 0) + (mac_fire ? 1 : 0) + (x_fire ? 1 : 0) > 1 |->
+    ((ntt_fire ? ntt_now : '0) & (mac_fire ? (mac_rd_now | mac_wr_now) : '0)) == '0 &&
+    ((ntt_fire ? ntt_now : '0) & (x_fire ? x_now : '0)) == '0 &&
+    ((mac_fire ? mac_wr_now : '0) & (x_fire ? x_now : '0)) == '0 &&
+    ((mac_fire ? mac_rd_now : '0) & (x_fire && !x_write ? x_now : '0)) == '0);
+
+  // completions must belong to a pass in flight
+  a_ntt_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track && ntt_done |-> ntt_fl_wr != ntt_fl_rd);
+  a_mac_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track && mac_done |-> mac_fl_wptr != mac_fl_rptr);
+  a_rd_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track && x_rd_done |-> !x_rd_done_tag[7] && (ld_busy & ld_ret) != '0);
+  a_wr_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track && x_wr_done |-> x_wr_done_tag[7] && (st_busy & st_ret) != '0);
+  a_tag_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!x_rd_done || x_rd_done_tag[6:4] == 3'd0) && (!x_wr_done || x_wr_done_tag[6:4] == 3'd0));
+  a_one_store_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    x_fire && x_write |-> (st_busy & x_now) == '0);
+
+  always @(posedge clk) begin
+    if (!rst_n || cmd_fire || unit_abort) begin
+      sh_writer   <= '0;
+      ntt_fl_wr   <= '0;
+      ntt_fl_rd   <= '0;
+      mac_fl_wptr <= '0;
+      mac_fl_rptr <= '0;
+      ld_busy     <= '0;
+      st_busy     <= '0;
+      for (int s = 0; s < NS; s++) sh_readers[s] <= '0;
+    end else begin
+      if (ntt_fire) begin
+        ntt_fl_slot[ntt_fl_wr] <= ntt_slot;
+        ntt_fl_wr <= ntt_fl_wr + 1'b1;
+      end
+      if (track && ntt_done) begin
+        ntt_fl_rd <= ntt_fl_rd + 1'b1;
+      end
+      if (mac_fire) begin
+        mac_fl_rd[mac_fl_wptr] <= mac_rd_now;
+        mac_fl_wr[mac_fl_wptr] <= mac_wr_now;
+        mac_fl_wptr <= mac_fl_wptr + 1'b1;
+      end
+      if (track && mac_done) begin
+        mac_fl_rptr <= mac_fl_rptr + 1'b1;
+      end
+      ld_busy <= (ld_busy & ~ld_ret) | (x_fire && !x_write ? x_now : '0);
+      st_busy <= (st_busy & ~st_ret) | (x_fire && x_write ? x_now : '0);
+      sh_writer <= (sh_writer & ~((track && ntt_done ? ntt_ret : '0) |
+                                  (track && mac_done ? mac_ret_wr : '0) | ld_ret)) | start_wr;
+      for (int s = 0; s < NS; s++) begin
+        sh_readers[s] <= sh_readers[s] + (start_rd[s] ? 4'd1 : 4'd0) -
+                         (track && mac_done && mac_ret_rd[s] ? 4'd1 : 4'd0) -
+                         (st_ret[s] ? 4'd1 : 4'd0);
+      end
+    end
+  end
+
+  // workspace shadow: writes pending per limb and limbs written this command
+  reg  [   3:0] ws_pend                         [0:WS_LIMBS-1];
+  reg           ws_done                         [0:WS_LIMBS-1];
+  reg  [   7:0] st_limb                         [      0:NS-1];
+  reg           st_in_ws                        [      0:NS-1];
+  reg  [   7:0] col_fl_lo                       [0:FL_DEPTH-1];
+  reg  [   7:0] col_fl_n                        [0:FL_DEPTH-1];
+  reg           col_fl_ws                       [0:FL_DEPTH-1];
+  reg  [   2:0] col_fl_wptr;
+  reg  [   2:0] col_fl_rptr;
+
+  wire [AW-1:0] limb_shift = AW'(logn) + AW'(2);
+
+  function automatic bit f_in_ws(input [AW-1:0] addr);
+    f_in_ws = (addr >= addr_ws) && (((addr - addr_ws) >> limb_shift) < WS_LIMBS);
+  endfunction
+
+  function automatic [7:0] f_limb(input [AW-1:0] addr);
+    f_limb = 8'((addr - addr_ws) >> limb_shift);
+  endfunction
+
+  function automatic [7:0] f_col_in(input [2:0] kind, input [2:0] digit);
+    case (kind)
+      COL_LIFT: f_col_in = 8'(prm_l);
+      COL_SCALE_A: f_col_in = 8'(prm_l) + 8'(prm_k);
+      COL_SCALE_B: f_col_in = 8'(prm_k);
+      COL_MODUP: f_col_in = 8'(digit_small) + ((4'(digit) < digit_extra) ? 8'd1 : 8'd0);
+      default: f_col_in = 8'(prm_alpha);
+    endcase
+  endfunction
+
+  function automatic [7:0] f_col_out(input [2:0] kind);
+    case (kind)
+      COL_LIFT, COL_SCALE_A: f_col_out = 8'(prm_k);
+      COL_MODUP: f_col_out = 8'(prm_l) + 8'(prm_alpha);
+      default: f_col_out = 8'(prm_l);
+    endcase
+  endfunction
+
+  function automatic bit f_in_range(input integer i, input [7:0] lo, input [7:0] n);
+    f_in_range = (i >= 32'(lo)) && (i < 32'(lo) + 32'(n));
+  endfunction
+
+  function automatic bit f_range_ready(input [7:0] lo, input [7:0] n);
+    f_range_ready = 1'b1;
+    for (int i = 0; i < WS_LIMBS; i++) begin
+      if (f_in_range(i, lo, n) && (!ws_done[i] || ws_pend[i] != 4'd0)) begin
+        f_range_ready = 1'b0;
+      end
+    end
+  endfunction
+
+  wire       ld_ws = x_fire && !x_write && f_in_ws(x_addr);
+  wire [7:0] ld_limb = f_limb(x_addr);
+  wire       col_in_ws = col_fire && f_in_ws(col_in_base);
+  wire [7:0] col_in_lo = f_limb(col_in_base);
+  wire [7:0] col_in_n = f_col_in(col_kind, col_digit);
+
+  a_ws_load_ready :
+  assert property (@(posedge clk) !rst_n || !ld_ws || (ws_done[ld_limb] && ws_pend[ld_limb] == 4'd0));
+  a_ws_col_ready :
+  assert property (@(posedge clk) !rst_n || !col_in_ws || f_range_ready(col_in_lo, col_in_n));
+
+  wire       st_ws_fire = x_fire && x_write && f_in_ws(x_addr);
+  wire       st_ws_ret = track && x_wr_done && st_in_ws[x_wr_done_tag[3:0]];
+  wire [7:0] st_ret_limb = st_limb[x_wr_done_tag[3:0]];
+  wire       col_out_fire = col_fire && f_in_ws(col_out_base);
+  wire [7:0] col_out_lo = f_limb(col_out_base);
+  wire [7:0] col_out_n = f_col_out(col_kind);
+  wire       col_ret = track && col_done && col_fl_ws[col_fl_rptr];
+
+  a_col_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track && col_done |-> col_fl_wptr != col_fl_rptr);
+
+  always @(posedge clk) begin
+    if (!rst_n || cmd_fire || unit_abort) begin
+      col_fl_wptr <= '0;
+      col_fl_rptr <= '0;
+      for (int i = 0; i < NS; i++) st_in_ws[i] <= 1'b0;
+    end else begin
+      if (x_fire && x_write) begin
+        st_limb[x_slot[3:0]]  <= f_limb(x_addr);
+        st_in_ws[x_slot[3:0]] <= f_in_ws(x_addr);
+      end
+      if (col_fire) begin
+        col_fl_lo[col_fl_wptr] <= col_out_lo;
+        col_fl_n[col_fl_wptr] <= col_out_n;
+        col_fl_ws[col_fl_wptr] <= col_out_fire;
+        col_fl_wptr <= col_fl_wptr + 1'b1;
+      end
+      if (track && col_done) begin
+        col_fl_rptr <= col_fl_rptr + 1'b1;
+      end
+    end
+  end
+
+  wire [7:0] st_fire_limb = f_limb(x_addr);
+  wire [7:0] col_ret_lo = col_fl_lo[col_fl_rptr];
+  wire [7:0] col_ret_n = col_fl_n[col_fl_rptr];
+
+  always @(posedge clk) begin
+    if (!rst_n || cmd_fire) begin
+      for (int i = 0; i < WS_LIMBS; i++) begin
+        ws_pend[i] <= '0;
+        ws_done[i] <= 1'b0;
+      end
+    end else if (running) begin
+      for (int i = 0; i < WS_LIMBS; i++) begin
+        bit add_store, add_col, sub_store, sub_col;
+        add_store = st_ws_fire && (i == 32'(st_fire_limb));
+        add_col   = col_out_fire && f_in_range(i, col_out_lo, col_out_n);
+        sub_store = st_ws_ret && (i == 32'(st_ret_limb));
+        sub_col   = col_ret && f_in_range(i, col_ret_lo, col_ret_n);
+        if (sub_store || sub_col) begin
+          ws_done[i] <= 1'b1;
+        end
+        ws_pend[i] <= ws_pend[i] + 4'(add_store) + 4'(add_col) - 4'(sub_store) - 4'(sub_col);
+      end
+    end
+  end
+
+  // DONE only once every pass has finished
+  wire outstanding = (ntt_fl_wr != ntt_fl_rd) || (mac_fl_wptr != mac_fl_rptr) ||
+                     (col_fl_wptr != col_fl_rptr) || (ld_busy != '0) || (st_busy != '0);
+
+  a_done_complete :
+  assert property (@(posedge clk) !rst_n || !(cpl_valid && cpl_status == ST_DONE) || !outstanding);
+
+  // scoreboard counters never run far enough apart to alias
+  for (g = 0; g < NS; g = g + 1) begin : g_sb
+    a_sb_wr_span :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      6'(sb_wr_app[6*g+:6] - sb_wr_cmp[6*g+:6]) < 6'd32);
+    a_sb_rd_span :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      6'(sb_rd_app[6*g+:6] - sb_rd_cmp[6*g+:6]) < 6'd32);
+  end
+
+  // coverage of the interesting situations
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(unit_abort));
+  c_two_starts :
+  cover property (@(posedge clk) disable iff (!rst_n) ntt_fire && mac_fire && x_fire);
+  c_done_during_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) unit_abort && (x_rd_done || x_wr_done));
+
+endmodule
+
+bind sm_seq sm_seq_chk #(
+    .LOGN_MAX  (LOGN_MAX),
+    .AXI_ADDR_W(AXI_ADDR_W)
+) u_sm_seq_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cmd_valid    (cmd_valid),
+    .cmd_ready    (cmd_ready),
+    .cpl_valid    (cpl_valid),
+    .cpl_ready    (cpl_ready),
+    .cpl_status   (cpl_status),
+    .x_valid      (x_valid),
+    .x_ready      (x_ready),
+    .x_write      (x_write),
+    .x_addr       (x_addr),
+    .x_words      (x_words),
+    .x_slot       (x_slot),
+    .x_word       (x_word),
+    .x_tag        (x_tag),
+    .x_rd_done    (x_rd_done),
+    .x_rd_done_tag(x_rd_done_tag),
+    .x_wr_done    (x_wr_done),
+    .x_wr_done_tag(x_wr_done_tag),
+    .ntt_valid    (ntt_valid),
+    .ntt_ready    (ntt_ready),
+    .ntt_slot     (ntt_slot),
+    .ntt_inverse  (ntt_inverse),
+    .ntt_p        (ntt_p),
+    .ntt_mu       (ntt_mu),
+    .ntt_root     (ntt_root),
+    .ntt_n_inv    (ntt_n_inv),
+    .ntt_done     (ntt_done),
+    .mac_valid    (mac_valid),
+    .mac_ready    (mac_ready),
+    .mac_op       (mac_op),
+    .mac_slots    (mac_slots),
+    .mac_ndig     (mac_ndig),
+    .mac_acc_in   (mac_acc_in),
+    .mac_p        (mac_p),
+    .mac_mu       (mac_mu),
+    .mac_half_p   (mac_half_p),
+    .mac_p_inv    (mac_p_inv),
+    .mac_done     (mac_done),
+    .col_valid    (col_valid),
+    .col_ready    (col_ready),
+    .col_kind     (col_kind),
+    .col_digit    (col_digit),
+    .col_in_base  (col_in_base),
+    .col_out_base (col_out_base),
+    .col_done     (col_done),
+    .dma_err_valid(dma_err_valid),
+    .unit_abort   (unit_abort),
+    .dma_idle     (dma_idle),
+    .ntt_idle     (ntt_idle),
+    .mac_idle     (mac_idle),
+    .col_idle     (col_idle),
+    .running      (running),
+    .logn         (logn_reg),
+    .prm_l        (l_reg),
+    .prm_k        (k_reg),
+    .prm_alpha    (alpha_reg),
+    .digit_small  (small_reg),
+    .digit_extra  (extra_reg),
+    .addr_ws      (addr_ws_reg),
+    .sb_wr_app    (u_issue.wr_app),
+    .sb_rd_app    (u_issue.rd_app),
+    .sb_wr_cmp    (u_issue.wr_cmp),
+    .sb_rd_cmp    (u_issue.rd_cmp)
+);
