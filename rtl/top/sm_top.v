@@ -65,7 +65,13 @@ module sm_top #(
   output                        irq
 );
 
+  // the top uses a few of the shared definitions, and the mapping functions
+  // ignore bits of their arguments by design
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off UNUSEDSIGNAL */
   `include "sm_defs.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam AW = AXI_ADDR_W;
 
@@ -194,8 +200,11 @@ module sm_top #(
   wire [SPAD_PORTS*SLOT_W-1:0] sp_req_slot;
   wire [SPAD_PORTS*WIDX_W-1:0] sp_req_word;
   wire [SPAD_PORTS*WORD_W-1:0] sp_req_wdata;
+  // ports 0 and 7 only write, so their read returns stay open
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SPAD_PORTS-1:0]        sp_rd_valid;
   wire [SPAD_PORTS*WORD_W-1:0] sp_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // scratchpad NTT port
   wire                         ntt_own;
