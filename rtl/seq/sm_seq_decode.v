@@ -68,7 +68,7 @@ module sm_seq_decode #(
   wire [5:0] span_tensor = {2'b00, prm_l} + {2'b00, prm_k};
   wire [5:0] span_key = {2'b00, prm_l} + {2'b00, prm_alpha};
 
-  function [7:0] f_mul;
+  function automatic [7:0] f_mul;
     input [3:0] a;
     input [7:0] b;
     begin
@@ -78,7 +78,7 @@ module sm_seq_decode #(
   endfunction
 
   // tensor operand slots: a0, a1, b0, b1 in two groups per index parity
-  function [3:0] f_quad;
+  function automatic [3:0] f_quad;
     input [1:0] pos;
     begin
       case (pos)
@@ -90,7 +90,7 @@ module sm_seq_decode #(
     end
   endfunction
 
-  function [3:0] f_tensor_slot;
+  function automatic [3:0] f_tensor_slot;
     input par;
     input [1:0] pos;
     begin
@@ -99,7 +99,7 @@ module sm_seq_decode #(
   endfunction
 
   // accumulator pair of an index parity
-  function [3:0] f_acc_slot;
+  function automatic [3:0] f_acc_slot;
     input par;
     input m;
     begin
@@ -111,7 +111,7 @@ module sm_seq_decode #(
   localparam [3:0] SLOT_FIN1 = 4'd9;
 
   // key-switching operand kk of digit dd of a chunk
-  function [3:0] f_key_slot;
+  function automatic [3:0] f_key_slot;
     input par;
     input [1:0] chunk;
     input dd;
@@ -129,7 +129,7 @@ module sm_seq_decode #(
     end
   endfunction
 
-  function [9:0] f_onehot;
+  function automatic [9:0] f_onehot;
     input [3:0] slot;
     begin
       f_onehot = 10'd1 << slot;
