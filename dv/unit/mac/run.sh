@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Build and run the sm_mac unit testbenches on fixed seeds: the unit against a
+# behavioural scratchpad on three builds, and the unit through sm_spad.
+set -u
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=$root/build/unit_mac
+seeds=${SEEDS:-"1 2 3"}
+configs=${CONFIGS:-"16:14 8:13 4:12"}
+spad_configs=${SPAD_CONFIGS:-"16:14"}
+mkdir -p "$build"
+cd "$root"
+
+# every shared module, so the list follows the common folder
+common_sources=(rtl/common/*.v)
+unit_sources=(
+  rtl/mac/sm_mac_port.v
+  rtl/mac/sm_mac_core.v
+  rtl/mac/sm_mac.v
+  rtl/mac/sm_mac_chk.sv
+  rtl/mac/sm_mac_port_chk.sv
+)
+spad_sources=(
+  rtl/spad/sm_spad_arb.v
+  rtl/spad/sm_spad.v
+  rtl/spad/sm_spad_chk.sv
+)
+
+passed=0
+failed=0
+
+for seed in $seeds; do
+  if ! python3 dv/unit/mac/gen_vectors.py --seed "$seed" --out "$build/vectors$seed.hex"; then
+    echo "vector generation failed for seed $seed"
+    failed=$((failed + 1))
+  fi
+done
+
+# run_bench NAME TOP CONFIG SOURCES...
+run_bench() {
+  local name=$1 top=$2 config=$3
+  shift 3
+  local butterflies=${config%%:*}
+  local logn_max=${config##*:}
+  local dir=$build/${name}_b${butterflies}_l${logn_max}
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" \
+      --top-module "$top" -Mdir "$dir" -j 2 "$@" > "$dir.build.log" 2>&1; then
+    echo "$name build failed: BUTTERFLIES=$butterflies LOGN_MAX=$logn_max (see $dir.build.log)"
+    failed=$((failed + 1))
+    return
+  fi
+  local seed log status line p f
+  for seed in $seeds; do
+    log=$dir/seed$seed.log
+    "$dir/V$top" +seed="$seed" +vectors="$build/vectors$seed.hex" > "$log" 2>&1
+    status=$?
+    line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
+    if [ $status -ne 0 ] || [ -z "$line" ]; then
+      echo "$name BUTTERFLIES=$butterflies LOGN_MAX=$logn_max seed $seed: run error (see $log)"
+      grep -E 'FAIL|Assertion|Error' "$log" | head -5
+      failed=$((failed + 1))
+      continue
+    fi
+    p=${line%% passed*}
+    f=${line#*, }
+    f=${f%% failed}
+    passed=$((passed + p))
+    failed=$((failed + f))
+    echo "$name BUTTERFLIES=$butterflies LOGN_MAX=$logn_max seed $seed: $line"
+    grep -E '^chain 0 pass|waited for a grant|FAIL' "$log" | head -8
+  done
+}
+
+for config in $configs; do
+  run_bench mac tb_mac "$config" "${common_sources[@]}" "${unit_sources[@]}" \
+    dv/unit/mac/tb_mac.sv
+done
+for config in $spad_configs; do
+  run_bench mac_spad tb_mac_spad "$config" "${common_sources[@]}" "${unit_sources[@]}" \
+    "${spad_sources[@]}" \
+    dv/unit/mac/tb_mac_spad.sv
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
