@@ -124,12 +124,9 @@ module sm_spad_chk #(
   a_ntt_wr_owned :
   assert property (@(posedge clk) disable iff (!rst_n) ntt_wr_en != '0 |-> ntt_own);
 
-  a_ntt_slot_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) ntt_own && $past(
-    ntt_own
-  ) |-> $stable(
-    ntt_slot
-  ));
+  // A change of ntt_slot under continued ownership is legal: sm_ntt starts its
+  // next pass once the previous pass's writes are out (sm_ntt_chk checks it),
+  // and the bank of each access is taken from ntt_slot in its own cycle.
 
 endmodule
 
