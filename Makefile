@@ -46,7 +46,7 @@ test-top:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests -k top
 
 formal:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests/test_formal.py
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
 
 clean:
 	rm -rf $(BUILD)

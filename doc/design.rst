@@ -54,7 +54,26 @@ clears its scoreboard and reports the AXI error. This way no pass of a failed
 command can finish during the next one.
 
 A limb pass is done when its last scratchpad write has been accepted. A column
-pass is done when every output write has its write response.
+pass is done when every output write has its write response. sm_ntt, sm_mac and
+sm_bconv raise ``pass_done`` one cycle after that point and never while
+``abort`` is high. sm_ntt accepts its next pass during the last stage of the
+running one, so that the next pass's seeds are ready when it starts. The other
+units take one pass at a time.
+
+MAC passes name their slots in eight nibbles of ``pass_slots`` (nibble i is
+bits ``4i + 3`` to ``4i``). Outputs may share a slot with an input, because
+every operand word is read before the same word of an output is written.
+
++---------+----------------------------------------------+--------------------+
+| Op      | Inputs                                       | Outputs            |
++=========+==============================================+====================+
+| TENSOR  | 0 a0, 1 a1, 2 b0, 3 b1                       | 4 c0, 5 c1, 6 c2   |
++---------+----------------------------------------------+--------------------+
+| KEYIP   | 3d ext_d, 3d + 1 key0_d, 3d + 2 key1_d for   | 6 acc0, 7 acc1     |
+|         | d below ``ndig``, and 6, 7 with ``acc_in``   |                    |
++---------+----------------------------------------------+--------------------+
+| FINISH  | 0 acc, 1 conv, 2 c'                          | 3 out              |
++---------+----------------------------------------------+--------------------+
 
 Scratchpad ports
 ~~~~~~~~~~~~~~~~
@@ -113,7 +132,9 @@ DMA transfers
 
 A transfer moves ``words`` 256-bit words between memory at ``addr`` and a slot
 starting at word ``word``. Port 0 belongs to sm_seq (LOAD, STORE) and port 1 to
-sm_bconv (tiles). A port accepts transfers back to back and they may complete
+sm_bconv (tiles). The tag is returned unchanged with the completion. sm_seq
+tags a transfer with its direction and slot, and sm_bconv with its buffer and
+limb. A port accepts transfers back to back and they may complete
 in any order, identified by their tag. A read transfer completes
 (``x_rd_done``) once the last of its words has been accepted by the scratchpad,
 not when its last beat arrives, because a beat can wait for its bank. A write
@@ -124,10 +145,15 @@ order on ``d_rdata``, then ``d_rd_done``. The record port writes one 32-byte
 word and signals ``d_wr_done``. Both report an error response on ``d_*_err``.
 
 ``err_valid`` holds the first SLVERR or DECERR since ``err_clear`` with its
-address, response and channel. While ``abort`` is high sm_dma accepts no
+address, response and channel. It rises no later than the completion of the
+failing transfer, and sm_seq waits three cycles after the last completion of a
+command before it reports done. While ``abort`` is high sm_dma accepts no
 transfer, drops transfers whose bursts are not yet issued, lets issued bursts
 finish (issued write addresses still get all their data beats) and raises
-``idle`` when nothing is outstanding. The descriptor and record port is not
+``idle`` when nothing is outstanding. A transfer cut short by the abort never
+completes, so a unit must not wait for its completion during an abort. The W
+beats of a burst are sent only after its address has been accepted, so the
+memory must accept AW without waiting for W. The descriptor and record port is not
 affected by ``abort``.
 
 Column passes

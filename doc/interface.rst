@@ -150,8 +150,16 @@ next accessed. They must not be changed while the engine is active.
 ``STATUS.ACTIVE`` is set while any submitted command has no completion record
 written: from the cycle after a ``CMD_TAIL`` write that makes ``CMD_HEAD`` and
 ``CMD_TAIL`` differ, until the record of the last command has its write
-response and ``CMD_HEAD`` equals ``CMD_TAIL``. ``RUNNING`` is set while a
-command executes.
+response and ``CMD_HEAD`` equals ``CMD_TAIL``. ``RUNNING`` is set from the
+start of a descriptor fetch until the record's write response, including any
+wait for completion-ring room, and is clear while ``FATAL`` is set.
+
+``*_BASE_HI`` registers keep ``AXI_ADDR_W - 32`` bits. Parameter-set and
+prime-table registers keep only their defined fields, and reserved words read
+zero. A ``*_LOG2SIZE`` above 12 reads back as written and acts as 12. The
+refusal rule below covers the whole ``SET``, ``PRIME`` and ``CONST`` ranges,
+reserved words included. The register slave takes a write only when it has both
+its address and its data, and handles one write and one read at a time.
 
 Parameter set registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -255,7 +263,8 @@ Bytes   Field        Description
 ======= ============ =============================================================
 0-3     ``TAG``      Tag of the descriptor
 4-7     ``INFO``     ``[15:0]`` ring index of the command, ``[23:16]`` status
-8-11    ``CYCLES``   Cycles from the descriptor fetch to the record write request
+8-11    ``CYCLES``   Cycles from the descriptor fetch request to the first cycle of
+                     the record write request, saturating at 2^32 - 1
 12-15   ``ERR_LO``   Failing address bits 31:0 (AXI error), else 0
 16-19   ``ERR_HI``   Failing address upper bits, else 0
 20-23   ``ERR``      ``ERR_INFO`` value for this command, else 0
@@ -281,8 +290,10 @@ until the host writes ``CTRL.RESUME``. ``CMD_HEAD`` has already moved past the
 failed command, so resuming continues with the next one. A later command may
 read the failed command's output, which is why the engine waits for the host.
 
-On SLVERR or DECERR on any beat or write response, the first one of the command
-is captured into ``ERR_INFO`` and ``ERR_ADDR``. The engine then stops issuing
+On SLVERR or DECERR on any beat or write response, the first one since the
+command's descriptor fetch started is captured into ``ERR_INFO`` and
+``ERR_ADDR`` with the address of the failing burst. A read error and a write
+error in the same cycle capture the read. The engine then stops issuing
 bursts and cancels every pass that has not finished. Write bursts whose address
 was issued still send all their data beats. Once every outstanding burst has its
 last read beat or write response and every unit is idle, the engine writes the
@@ -292,9 +303,9 @@ is seen, so the output region holds either old data or part of the new result.
 An error on a descriptor fetch ends that ring entry with an ``AXI_ERROR`` record
 whose tag is zero. An error on a completion record write sets ``STATUS.FATAL``
 and ``IRQ_STATUS.FATAL`` and stops the engine, with ``CMD_HEAD`` and
-``CPL_TAIL`` left unchanged. Writing ``CTRL.FATAL_CLEAR`` makes the engine write
-the same record to the same slot again. The host must not resume before it has
-fixed the cause.
+``CPL_TAIL`` left unchanged. Writing ``CTRL.FATAL_CLEAR`` makes the engine
+write the same record, ``CYCLES`` included, to the same slot again. The host
+must not resume before it has fixed the cause.
 
 Interrupt
 ~~~~~~~~~
