@@ -48,5 +48,11 @@ test-top:
 formal:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
 
+util:
+	cd dv/tests && $(PYTHON) run_util.py
+
+e2e:
+	cd dv/tests && JOBS=$(JOBS) $(PYTHON) run_e2e.py
+
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+dv/perf/sm_perf_mon.sv
