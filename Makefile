@@ -23,7 +23,7 @@ slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test formal
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -37,7 +37,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) dv/tests
 
 test-unit:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests -k unit
@@ -46,7 +46,7 @@ test-top:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests -k top
 
 formal:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
+	JOBS=$(JOBS) $(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
 
 util:
 	cd dv/tests && $(PYTHON) run_util.py

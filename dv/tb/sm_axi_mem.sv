@@ -1,0 +1,623 @@
+// AXI4 memory slave BFM with random latency, reordering and error injection
+module sm_axi_mem
+  import sm_tb_pkg::*;
+#(
+    parameter int DATA_W = 256,
+    parameter int ADDR_W = 40,
+    parameter int ID_W = 5,
+    parameter int MEM_WORDS_LOG2 = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [    ID_W-1:0] s_axi_awid,
+    input  logic [  ADDR_W-1:0] s_axi_awaddr,
+    input  logic [         7:0] s_axi_awlen,
+    input  logic [         2:0] s_axi_awsize,
+    input  logic [         1:0] s_axi_awburst,
+    input  logic                s_axi_awvalid,
+    output logic                s_axi_awready,
+    input  logic [  DATA_W-1:0] s_axi_wdata,
+    input  logic [DATA_W/8-1:0] s_axi_wstrb,
+    input  logic                s_axi_wlast,
+    input  logic                s_axi_wvalid,
+    output logic                s_axi_wready,
+    output logic [    ID_W-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp,
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+    input  logic [    ID_W-1:0] s_axi_arid,
+    input  logic [  ADDR_W-1:0] s_axi_araddr,
+    input  logic [         7:0] s_axi_arlen,
+    input  logic [         2:0] s_axi_arsize,
+    input  logic [         1:0] s_axi_arburst,
+    input  logic                s_axi_arvalid,
+    output logic                s_axi_arready,
+    output logic [    ID_W-1:0] s_axi_rid,
+    output logic [  DATA_W-1:0] s_axi_rdata,
+    output logic [         1:0] s_axi_rresp,
+    output logic                s_axi_rlast,
+    output logic                s_axi_rvalid,
+    input  logic                s_axi_rready
+);
+
+  localparam int BYTES = DATA_W / 8;
+  localparam int WORDS = DATA_W / 32;
+  localparam longint unsigned PAGE = 4096;
+  localparam int MAX_BEATS = 16;
+
+  typedef struct {
+    int unsigned     seq;
+    int unsigned     id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beat;
+    longint unsigned ready_cycle;
+    logic [1:0]      resp;
+    longint unsigned valid_cycle;
+    bit              record;
+  } burst_t;
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [BYTES-1:0]  strb;
+    logic              last;
+  } beat_t;
+
+  typedef struct {
+    bit              write;
+    longint unsigned addr;
+    longint unsigned cycle;
+  } error_event_t;
+
+  bit              [31:0] mem                  [(1<<MEM_WORDS_LOG2)];
+  // words the case uses, at most 2^MEM_WORDS_LOG2
+  int unsigned            words_log2;
+
+  // timing knobs
+  int unsigned            lat_min;
+  int unsigned            lat_max;
+  int unsigned            blat_min;
+  int unsigned            blat_max;
+  int unsigned            stall_pct;
+  bit                     interleave;
+
+  // error injection
+  bit                     err_rd_enable;
+  window_t                err_rd_window;
+  bit                     err_wr_enable;
+  window_t                err_wr_window;
+  logic            [ 1:0] err_resp;
+  int unsigned            err_after;
+  int unsigned            err_rd_matches;
+  int unsigned            err_wr_matches;
+
+  // slow write responses
+  bit                     bdelay_enable;
+  window_t                bdelay_window;
+  int unsigned            bdelay_cycles;
+
+  // address map known to the bench
+  window_t                wr_windows           [                  $];
+  bit                     cmd_ring_enable;
+  window_t                cmd_ring;
+  bit                     cpl_ring_enable;
+  window_t                cpl_ring;
+
+  // output region that must see no new write address once an error went out
+  bit                     watch_enable;
+  window_t                watch_window;
+  int unsigned            watch_grace;
+
+  // traffic counters, cleared by the bench between phases
+  int unsigned            ar_count;
+  int unsigned            aw_count;
+  int unsigned            ar_cmd_count;
+  int unsigned            aw_cpl_count;
+  int unsigned            aw_watch_count;
+  int unsigned            b_cpl_count;
+  longint unsigned        record_aw_cycle;
+  // CYCLES each record must carry: first cycle of the descriptor fetch
+  // request to first cycle of the record write request, by record address
+  longint unsigned        record_cycles        [longint unsigned];
+  int unsigned            record_fetch         [longint unsigned];
+  longint unsigned        fetch_valid_cycle;
+  int unsigned            fetches;
+  longint unsigned        last_handshake_cycle;
+  error_event_t           error_events         [                  $];
+  // data of write bursts answered with an error, by byte address
+  bit              [31:0] refused_words        [longint unsigned];
+
+  int unsigned            error_count;
+  string                  first_error;
+  bit                     verbose;
+
+  longint unsigned        cycle;
+  int unsigned            seq_next;
+
+  burst_t                 rd_q                 [                  $];
+  burst_t                 aw_q                 [                  $];
+  burst_t                 b_q                  [                  $];
+  beat_t                  w_q                  [                  $];
+
+  bit                     r_busy;
+  int unsigned            r_seq;
+  bit                     b_busy;
+  int unsigned            b_seq;
+  bit                     aw_waiting;
+  longint unsigned        aw_valid_cycle;
+  bit                     ar_waiting;
+  longint unsigned        ar_valid_cycle;
+
+  initial begin
+    longint unsigned value;
+    words_log2 = MEM_WORDS_LOG2;
+    if (!$value$plusargs("lat_min=%d", lat_min)) lat_min = 1;
+    if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 320;
+    if (!$value$plusargs("blat_min=%d", blat_min)) blat_min = 1;
+    if (!$value$plusargs("blat_max=%d", blat_max)) blat_max = 64;
+    if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = 10;
+    if (lat_min < 1) lat_min = 1;
+    if (lat_max < lat_min) lat_max = lat_min;
+    if (blat_min < 1) blat_min = 1;
+    if (blat_max < blat_min) blat_max = blat_min;
+    if (stall_pct > 95) stall_pct = 95;
+    interleave = $test$plusargs("no_interleave") == 0;
+
+    err_rd_enable = 1'b0;
+    err_wr_enable = 1'b0;
+    if ($value$plusargs("err_rd_lo=%h", value)) begin
+      err_rd_enable = 1'b1;
+      err_rd_window.lo = value;
+      if (!$value$plusargs("err_rd_hi=%h", value)) value = err_rd_window.lo + 1;
+      err_rd_window.hi = value;
+    end
+    if ($value$plusargs("err_wr_lo=%h", value)) begin
+      err_wr_enable = 1'b1;
+      err_wr_window.lo = value;
+      if (!$value$plusargs("err_wr_hi=%h", value)) value = err_wr_window.lo + 1;
+      err_wr_window.hi = value;
+    end
+    if (!$value$plusargs("err_resp=%d", value)) value = 2;
+    err_resp = value[1:0];
+    if (!$value$plusargs("err_after=%d", err_after)) err_after = 1;
+    if (err_after == 0) err_after = 1;
+
+    bdelay_enable = 1'b0;
+    if ($value$plusargs("bdelay_lo=%h", value)) begin
+      bdelay_enable = 1'b1;
+      bdelay_window.lo = value;
+      if (!$value$plusargs("bdelay_hi=%h", value)) value = bdelay_window.lo + 1;
+      bdelay_window.hi = value;
+    end
+    if (!$value$plusargs("bdelay_cycles=%d", bdelay_cycles)) bdelay_cycles = 4000;
+
+    watch_enable = 1'b0;
+    if (!$value$plusargs("err_grace=%d", watch_grace)) watch_grace = 4;
+    cmd_ring_enable = 1'b0;
+    cpl_ring_enable = 1'b0;
+    verbose = $test$plusargs("mem_verbose") != 0;
+    error_count = 0;
+    first_error = "";
+    cycle = 0;
+    seq_next = 0;
+    err_rd_matches = 0;
+    err_wr_matches = 0;
+    clear_counters();
+    drop_outstanding();
+  end
+
+  function automatic void report(string message);
+    if (error_count == 0) first_error = message;
+    error_count++;
+    $display("[%0t] TB ERROR mem: %s", $time, message);
+  endfunction
+
+  function automatic void clear_counters();
+    ar_count = 0;
+    aw_count = 0;
+    ar_cmd_count = 0;
+    aw_cpl_count = 0;
+    aw_watch_count = 0;
+    b_cpl_count = 0;
+    error_events.delete();
+    refused_words.delete();
+  endfunction
+
+  function automatic void drop_outstanding();
+    rd_q.delete();
+    aw_q.delete();
+    b_q.delete();
+    w_q.delete();
+    r_busy = 1'b0;
+    b_busy = 1'b0;
+    aw_waiting = 1'b0;
+    ar_waiting = 1'b0;
+  endfunction
+
+  task automatic idle_outputs();
+    s_axi_awready <= 1'b0;
+    s_axi_wready <= 1'b0;
+    s_axi_arready <= 1'b0;
+    s_axi_bvalid <= 1'b0;
+    s_axi_bid <= '0;
+    s_axi_bresp <= '0;
+    s_axi_rvalid <= 1'b0;
+    s_axi_rid <= '0;
+    s_axi_rdata <= '0;
+    s_axi_rresp <= '0;
+    s_axi_rlast <= 1'b0;
+  endtask
+
+  function automatic int unsigned outstanding();
+    return rd_q.size() + aw_q.size() + b_q.size() + w_q.size();
+  endfunction
+
+  function automatic string outstanding_text();
+    return $sformatf(
+        "%0d reads, %0d write addresses, %0d write beats, %0d write responses",
+        rd_q.size(),
+        aw_q.size(),
+        w_q.size(),
+        b_q.size()
+    );
+  endfunction
+
+  // backdoor
+  function automatic bit word_in_range(longint unsigned word);
+    return word < (64'd1 << words_log2);
+  endfunction
+
+  function automatic bit [31:0] peek(longint unsigned byte_addr);
+    longint unsigned word;
+    word = byte_addr >> 2;
+    if (!word_in_range(word)) return 32'h0;
+    return mem[word[MEM_WORDS_LOG2-1:0]];
+  endfunction
+
+  function automatic void poke(longint unsigned byte_addr, bit [31:0] data);
+    longint unsigned word;
+    word = byte_addr >> 2;
+    if (word_in_range(word)) mem[word[MEM_WORDS_LOG2-1:0]] = data;
+  endfunction
+
+  function automatic void load(string file);
+    $readmemh(file, mem);
+  endfunction
+
+  function automatic void fill(longint unsigned byte_addr, longint unsigned words, bit [31:0] data);
+    for (longint unsigned i = 0; i < words; i++) poke(byte_addr + 4 * i, data);
+  endfunction
+
+  // bursts
+  function automatic longint unsigned burst_bytes(burst_t burst);
+    return longint'(burst.len + 1) * BYTES;
+  endfunction
+
+  function automatic bit burst_overlaps(burst_t burst, window_t window);
+    return overlaps(burst.addr, burst_bytes(burst), window);
+  endfunction
+
+  function automatic bit bursts_overlap(burst_t first, burst_t second);
+    return first.addr < second.addr + burst_bytes(second) &&
+        second.addr < first.addr + burst_bytes(first);
+  endfunction
+
+  function automatic string burst_text(string kind, burst_t burst);
+    return $sformatf("%s id %0d addr 0x%010h len %0d", kind, burst.id, burst.addr, burst.len);
+  endfunction
+
+  function automatic bit record_pending();
+    foreach (aw_q[i]) if (aw_q[i].record) return 1'b1;
+    foreach (b_q[i]) if (b_q[i].record) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void check_shape(string kind, burst_t burst, logic [2:0] size,
+                                      logic [1:0] burst_type);
+    longint unsigned last;
+    if (burst.len + 1 > MAX_BEATS) report({burst_text(kind, burst), ": more than 16 beats"});
+    if (size != 3'($clog2(BYTES))) report($sformatf("%s: size %0d", burst_text(kind, burst), size));
+    if (burst_type != 2'd1)
+      report($sformatf("%s: burst type %0d", burst_text(kind, burst), burst_type));
+    if (burst.addr % BYTES != 0)
+      report({burst_text(kind, burst), ": not aligned to the bus width"});
+    last = burst.addr + burst_bytes(burst) - 1;
+    if (burst.addr / PAGE != last / PAGE) report({burst_text(kind, burst), ": crosses 4 KiB"});
+    if (!word_in_range(last >> 2)) report({burst_text(kind, burst), ": outside the memory"});
+  endfunction
+
+  function automatic void accept_read(burst_t burst, logic [2:0] size, logic [1:0] burst_type);
+    int unsigned latency;
+    check_shape("read", burst, size, burst_type);
+    foreach (aw_q[i])
+    if (bursts_overlap(burst, aw_q[i]))
+      report({
+             burst_text("read", burst),
+             " overlaps a write without response: ",
+             burst_text("write", aw_q[i])
+             });
+    foreach (b_q[i])
+    if (bursts_overlap(burst, b_q[i]))
+      report({
+             burst_text("read", burst),
+             " overlaps a write without response: ",
+             burst_text("write", b_q[i])
+             });
+    if (record_pending())
+      report({burst_text("read", burst), " issued before the record write response"});
+    if (cmd_ring_enable && burst_overlaps(burst, cmd_ring)) begin
+      ar_cmd_count++;
+      fetches++;
+      fetch_valid_cycle = burst.valid_cycle;
+      if (burst.len + 1 != DESC_BYTES / BYTES || burst.addr % DESC_BYTES != 0)
+        report({burst_text("read", burst), ": descriptor fetch must be one aligned 64-byte burst"});
+      if (outstanding() != 0)
+        report({burst_text("read", burst), ": descriptor fetch with ", outstanding_text()});
+    end
+    burst.resp = RESP_OKAY;
+    if (err_rd_enable && burst_overlaps(burst, err_rd_window)) begin
+      err_rd_matches++;
+      if (err_rd_matches >= err_after) burst.resp = err_resp;
+    end
+    latency = $urandom_range(lat_max, lat_min);
+    burst.ready_cycle = cycle + latency;
+    ar_count++;
+    rd_q.push_back(burst);
+    if (verbose) $display("[%0t] mem %s resp %0d", $time, burst_text("read", burst), burst.resp);
+  endfunction
+
+  function automatic void accept_write(burst_t burst, logic [2:0] size, logic [1:0] burst_type);
+    bit writable;
+    check_shape("write", burst, size, burst_type);
+    foreach (rd_q[i])
+    if (bursts_overlap(burst, rd_q[i]))
+      report(
+          {burst_text("write", burst), " overlaps an unfinished read: ", burst_text("read", rd_q[i])
+          });
+    foreach (aw_q[i])
+    if (bursts_overlap(burst, aw_q[i]))
+      report({
+             burst_text("write", burst),
+             " overlaps a write without response: ",
+             burst_text("write", aw_q[i])
+             });
+    foreach (b_q[i])
+    if (bursts_overlap(burst, b_q[i]))
+      report({
+             burst_text("write", burst),
+             " overlaps a write without response: ",
+             burst_text("write", b_q[i])
+             });
+    if (record_pending())
+      report({burst_text("write", burst), " issued before the record write response"});
+    writable = wr_windows.size() == 0;
+    foreach (wr_windows[i])
+    if (inside_window(burst.addr, burst_bytes(burst), wr_windows[i])) writable = 1'b1;
+    if (!writable) report({burst_text("write", burst), " outside every writable window"});
+    burst.record = 1'b0;
+    if (cpl_ring_enable && burst_overlaps(burst, cpl_ring)) begin
+      aw_cpl_count++;
+      record_aw_cycle = cycle;
+      // a rewrite after a fatal error carries the first attempt's value
+      if (!record_fetch.exists(burst.addr) || record_fetch[burst.addr] != fetches) begin
+        record_cycles[burst.addr] = burst.valid_cycle - fetch_valid_cycle;
+        record_fetch[burst.addr]  = fetches;
+      end
+      burst.record = 1'b1;
+      if (burst.len + 1 != RECORD_BYTES / BYTES || burst.addr % RECORD_BYTES != 0)
+        report({burst_text("write", burst), ": record write must be one aligned 32-byte burst"});
+      // W beats may lead their address, so only bursts count here
+      if (rd_q.size() + aw_q.size() + b_q.size() != 0)
+        report({burst_text("write", burst), ": record written with ", outstanding_text()});
+    end
+    if (watch_enable && burst_overlaps(burst, watch_window)) begin
+      aw_watch_count++;
+      foreach (error_events[i])
+      if (burst.valid_cycle > error_events[i].cycle + watch_grace) begin
+        report($sformatf(
+               "%s: output write issued %0d cycles after the error response at 0x%010h",
+               burst_text(
+                   "write", burst
+               ),
+               burst.valid_cycle - error_events[i].cycle,
+               error_events[i].addr
+               ));
+        break;
+      end
+    end
+    burst.resp = RESP_OKAY;
+    if (err_wr_enable && burst_overlaps(burst, err_wr_window)) begin
+      err_wr_matches++;
+      if (err_wr_matches >= err_after) burst.resp = err_resp;
+    end
+    aw_count++;
+    aw_q.push_back(burst);
+    if (verbose) $display("[%0t] mem %s resp %0d", $time, burst_text("write", burst), burst.resp);
+  endfunction
+
+  // Pairs write data with addresses in order. Memory changes only once the
+  // whole burst is in, and never for a burst answered with an error.
+  function automatic void complete_writes();
+    while (aw_q.size() != 0 && w_q.size() >= aw_q[0].len + 1) begin
+      burst_t burst;
+      int unsigned latency;
+      burst = aw_q.pop_front();
+      for (int unsigned beat = 0; beat <= burst.len; beat++) begin
+        beat_t data_beat;
+        longint unsigned base;
+        data_beat = w_q.pop_front();
+        if (data_beat.last != (beat == burst.len))
+          report($sformatf(
+                 "%s: WLAST %0d on beat %0d", burst_text("write", burst), data_beat.last, beat));
+        base = burst.addr + longint'(beat) * BYTES;
+        if (burst.resp != RESP_OKAY) begin
+          for (int w = 0; w < WORDS; w++) refused_words[base+4*w] = data_beat.data[32*w+:32];
+          continue;
+        end
+        for (int w = 0; w < WORDS; w++) begin
+          bit [31:0] word;
+          word = peek(base + 4 * w);
+          for (int b = 0; b < 4; b++)
+          if (data_beat.strb[4*w+b]) word[8*b+:8] = data_beat.data[32*w+8*b+:8];
+          poke(base + 4 * w, word);
+        end
+      end
+      latency = $urandom_range(blat_max, blat_min);
+      if (bdelay_enable && burst_overlaps(burst, bdelay_window)) latency += bdelay_cycles;
+      burst.ready_cycle = cycle + latency;
+      b_q.push_back(burst);
+    end
+  endfunction
+
+  // Oldest burst of each ID only, so beats and responses of one ID stay in order
+  function automatic int pick(ref burst_t queue[$]);
+    int candidates[$];
+    foreach (queue[i]) begin
+      bit older_same_id;
+      if (queue[i].ready_cycle > cycle) continue;
+      older_same_id = 1'b0;
+      for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1'b1;
+      if (!older_same_id) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic int find_seq(ref burst_t queue[$], input int unsigned seq);
+    foreach (queue[i]) if (queue[i].seq == seq) return i;
+    return -1;
+  endfunction
+
+  function automatic void present_beat(int index);
+    burst_t burst;
+    longint unsigned base;
+    burst = rd_q[index];
+    base  = burst.addr + longint'(burst.beat) * BYTES;
+    for (int w = 0; w < WORDS; w++)
+    s_axi_rdata[32*w+:32] <= (burst.resp == RESP_OKAY) ? peek(base + 4 * w) : 32'hDEAD_BEEF;
+    s_axi_rid <= ID_W'(burst.id);
+    s_axi_rresp <= burst.resp;
+    s_axi_rlast <= burst.beat == burst.len;
+    s_axi_rvalid <= 1'b1;
+    r_busy = 1'b1;
+    r_seq  = burst.seq;
+  endfunction
+
+  function automatic bit stall();
+    return $urandom_range(99) < stall_pct;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      drop_outstanding();
+      idle_outputs();
+    end else begin
+      int index;
+
+      // address channels
+      if (s_axi_arvalid && !ar_waiting) begin
+        ar_waiting = 1'b1;
+        ar_valid_cycle = cycle;
+      end
+      if (s_axi_awvalid && !aw_waiting) begin
+        aw_waiting = 1'b1;
+        aw_valid_cycle = cycle;
+      end
+      if (s_axi_arvalid && s_axi_arready) begin
+        burst_t burst;
+        burst.seq = seq_next++;
+        burst.id = int'(s_axi_arid);
+        burst.addr = longint'(s_axi_araddr);
+        burst.len = int'(s_axi_arlen);
+        burst.beat = 0;
+        burst.valid_cycle = ar_valid_cycle;
+        burst.record = 1'b0;
+        ar_waiting = 1'b0;
+        last_handshake_cycle = cycle;
+        accept_read(burst, s_axi_arsize, s_axi_arburst);
+      end
+      if (s_axi_awvalid && s_axi_awready) begin
+        burst_t burst;
+        burst.seq = seq_next++;
+        burst.id = int'(s_axi_awid);
+        burst.addr = longint'(s_axi_awaddr);
+        burst.len = int'(s_axi_awlen);
+        burst.beat = 0;
+        burst.valid_cycle = aw_valid_cycle;
+        aw_waiting = 1'b0;
+        last_handshake_cycle = cycle;
+        accept_write(burst, s_axi_awsize, s_axi_awburst);
+      end
+
+      // read data, ahead of write responses so that a read error is
+      // logged first when both land in one cycle
+      if (s_axi_rvalid && s_axi_rready) begin
+        index = find_seq(rd_q, r_seq);
+        if (index >= 0) begin
+          if (rd_q[index].resp != RESP_OKAY && rd_q[index].beat == 0) begin
+            error_event_t event_entry;
+            event_entry.write = 1'b0;
+            event_entry.addr  = rd_q[index].addr;
+            event_entry.cycle = cycle;
+            error_events.push_back(event_entry);
+          end
+          rd_q[index].beat++;
+          if (rd_q[index].beat > rd_q[index].len) rd_q.delete(index);
+        end
+        r_busy = 1'b0;
+        s_axi_rvalid <= 1'b0;
+      end
+      if (!r_busy && !stall()) begin
+        index = -1;
+        if (!interleave) index = find_seq(rd_q, r_seq);
+        if (index >= 0 && rd_q[index].beat == 0) index = -1;
+        if (index < 0) index = pick(rd_q);
+        if (index >= 0) present_beat(index);
+      end
+
+      // write data and responses
+      if (s_axi_wvalid && s_axi_wready) begin
+        beat_t data_beat;
+        data_beat.data = s_axi_wdata;
+        data_beat.strb = s_axi_wstrb;
+        data_beat.last = s_axi_wlast;
+        w_q.push_back(data_beat);
+      end
+      complete_writes();
+      if (s_axi_bvalid && s_axi_bready) begin
+        index = find_seq(b_q, b_seq);
+        if (index >= 0) begin
+          if (b_q[index].resp != RESP_OKAY) begin
+            error_event_t event_entry;
+            event_entry.write = 1'b1;
+            event_entry.addr  = b_q[index].addr;
+            event_entry.cycle = cycle;
+            error_events.push_back(event_entry);
+          end
+          if (b_q[index].record) b_cpl_count++;
+          b_q.delete(index);
+        end
+        b_busy = 1'b0;
+        s_axi_bvalid <= 1'b0;
+      end
+      if (!b_busy && !stall()) begin
+        index = pick(b_q);
+        if (index >= 0) begin
+          s_axi_bid <= ID_W'(b_q[index].id);
+          s_axi_bresp <= b_q[index].resp;
+          s_axi_bvalid <= 1'b1;
+          b_busy = 1'b1;
+          b_seq  = b_q[index].seq;
+        end
+      end
+
+      // ready stalls
+      s_axi_arready <= !stall();
+      s_axi_awready <= !stall();
+      s_axi_wready  <= !stall();
+    end
+  end
+
+endmodule

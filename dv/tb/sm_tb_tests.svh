@@ -1,0 +1,891 @@
+// Directed scenarios of tb_top, selected with +test=NAME
+
+localparam longint unsigned PLAIN_CMD_BASE = 'h1_0000;
+localparam longint unsigned PLAIN_CPL_BASE = 'h2_0000;
+localparam longint unsigned PLAIN_WS_BASE = 'h10_0000;
+localparam longint unsigned PLAIN_DATA_BASE = 'h20_0000;
+localparam int unsigned PLAIN_RING_LOG2 = 4;
+
+typedef struct {
+  string       name;
+  int unsigned set_index;
+  bit [31:0]   cfg;
+  bit [31:0]   t;
+  bit [31:0]   bases;
+  bit [31:0]   consts;
+  desc_t       desc;
+} bad_case_t;
+
+function bit [31:0] cfg_word(int unsigned logn, int unsigned l, int unsigned k, int unsigned dnum,
+                             bit valid);
+  return 32'(logn) | 32'(l) << 8 | 32'(k) << 12 | 32'(dnum) << 16 | 32'(valid) << 31;
+endfunction
+
+function bit [31:0] bases_word(int unsigned q, int unsigned b, int unsigned p);
+  return 32'(q) | 32'(b) << 8 | 32'(p) << 16;
+endfunction
+
+function bit [31:0] err_info_word(bit write, bit [1:0] resp);
+  return 32'h100 | 32'(write) << 4 | 32'(resp);
+endfunction
+
+function void push_set(ref reg_step_t steps[$], input int unsigned index, input bit [31:0] cfg,
+                       input bit [31:0] t, input bit [31:0] bases, input bit [31:0] consts);
+  steps.push_back(step_write(REG_SET + SET_STRIDE * index, cfg));
+  steps.push_back(step_write(REG_SET + SET_STRIDE * index + 4, t));
+  steps.push_back(step_write(REG_SET + SET_STRIDE * index + 8, bases));
+  steps.push_back(step_write(REG_SET + SET_STRIDE * index + 'hC, consts));
+endfunction
+
+// Rings, workspace and one well-formed set, without any case data. The
+// prime table and constant RAM stay undefined, so only commands that end
+// before computing can be used.
+task setup_plain_engine();
+  reg_step_t steps[$];
+  steps.push_back(step_write(REG_CMD_BASE_LO, PLAIN_CMD_BASE[31:0]));
+  steps.push_back(step_write(REG_CMD_BASE_HI, 32'h0));
+  steps.push_back(step_write(REG_CMD_LOG2SIZE, PLAIN_RING_LOG2));
+  steps.push_back(step_write(REG_CPL_BASE_LO, PLAIN_CPL_BASE[31:0]));
+  steps.push_back(step_write(REG_CPL_BASE_HI, 32'h0));
+  steps.push_back(step_write(REG_CPL_LOG2SIZE, PLAIN_RING_LOG2));
+  steps.push_back(step_write(REG_WS_BASE_LO, PLAIN_WS_BASE[31:0]));
+  steps.push_back(step_write(REG_WS_BASE_HI, 32'h0));
+  push_set(steps, 0, cfg_word(12, 2, 4, 1, 1'b1), 32'd65537, bases_word(0, 12, 24), 32'd0);
+  steps.push_back(step_write(REG_IRQ_ENABLE, 32'h7));
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
+  reg_script(steps, "engine setup");
+  rings_from_shadow();
+endtask
+
+function desc_t plain_desc(bit [31:0] op, bit [31:0] tag);
+  desc_t desc;
+  desc.op = op;
+  desc.tag = tag;
+  desc.addr_a = PLAIN_DATA_BASE;
+  desc.addr_b = PLAIN_DATA_BASE + 'h1_0000;
+  desc.addr_key = PLAIN_DATA_BASE + 'h2_0000;
+  desc.addr_out = PLAIN_DATA_BASE + 'h3_0000;
+  return desc;
+endfunction
+
+task expect_record(int unsigned slot, bit [31:0] tag, int unsigned status, bit [31:0] err_info,
+                   longint unsigned err_addr, string what);
+  bit [31:0] words[8];
+  longint unsigned base;
+  longint unsigned addr;
+  base = cpl_base + longint'(slot) * RECORD_BYTES;
+  for (int w = 0; w < 8; w++) words[w] = peek(base + 4 * w);
+  addr = {32'(words[4]), 32'(words[3])};
+  if (words[0] != tag)
+    fail($sformatf("%s: record tag 0x%08h, expected 0x%08h", what, words[0], tag));
+  if (words[1][23:16] != status)
+    fail($sformatf("%s: record status %0d, expected %0d", what, words[1][23:16], status));
+  if (words[5] != err_info)
+    fail($sformatf("%s: record ERR 0x%08h, expected 0x%08h", what, words[5], err_info));
+  if (addr != err_addr)
+    fail($sformatf("%s: record error address 0x%010h, expected 0x%010h", what, addr, err_addr));
+endtask
+
+function void push_err_regs(ref reg_step_t steps[$], input bit [31:0] err_info,
+                            input longint unsigned err_addr);
+  steps.push_back(step_expect(REG_ERR_INFO, err_info, 32'h113));
+  steps.push_back(step_expect(REG_ERR_ADDR_LO, err_addr[31:0]));
+  steps.push_back(step_expect(REG_ERR_ADDR_HI, err_addr[63:32]));
+endfunction
+
+// Output words of the first command: the first check step after a wait,
+// restricted to the command's output region.
+task expected_output(desc_t desc, set_t set, ref check_word_t words[$]);
+  string tokens[$];
+  string file;
+  string reason;
+  bit seen_wait;
+  check_word_t all[$];
+  longint unsigned lo;
+  longint unsigned hi;
+  file = "";
+  seen_wait = 1'b0;
+  foreach (cs.ops[i]) begin
+    split(cs.ops[i], tokens);
+    if (tokens[0] == "wait") seen_wait = 1'b1;
+    if (tokens[0] == "check" && seen_wait && tokens.size() == 2) begin
+      file = tokens[1];
+      break;
+    end
+  end
+  if (file == "") fail("case has no check step after a wait");
+  reason = read_check_file(cs.path(file), all);
+  if (reason != "") fail(reason);
+  lo = desc.addr_out;
+  hi = lo + out_bytes(desc, set);
+  words.delete();
+  foreach (all[i]) if (all[i].word * 4 >= lo && all[i].word * 4 < hi) words.push_back(all[i]);
+  if (words.size() == 0) fail({file, " holds no word of the first output region"});
+endtask
+
+task first_command(output desc_t desc, output set_t set);
+  desc = read_desc(0);
+  set  = set_from_shadow(desc.op[10:8]);
+  if (!set.valid || set.logn < 12) fail("the first command of the case has no valid set");
+endtask
+
+task wait_quiet(longint unsigned quiet, longint unsigned timeout, string what);
+  longint unsigned start;
+  start = cycle;
+  forever begin
+    repeat (256) @(posedge clk);
+    if (u_mem.ar_count > 1 && u_mem.outstanding() == 0
+            && u_mem.cycle - u_mem.last_handshake_cycle > quiet)
+      break;
+    if (cycle - start > timeout) fail($sformatf("%s: memory traffic did not stop", what));
+  end
+endtask
+
+// nothing may be fetched while the ring is halted
+task expect_no_fetch(int unsigned cycles, int unsigned head, string what);
+  int unsigned reads;
+  int unsigned writes;
+  reads  = u_mem.ar_count;
+  writes = u_mem.aw_count;
+  repeat (cycles) @(posedge clk);
+  if (u_mem.ar_count != reads || u_mem.aw_count != writes)
+    fail($sformatf("%s: memory traffic while halted", what));
+  reg_expect(REG_CMD_HEAD, head, 32'hFFFF_FFFF, what);
+endtask
+
+task test_axil_first_cycle_after_reset();
+  reg_step_t steps[$];
+  bit [31:0] build;
+  int unsigned unmapped[$];
+  int unsigned zero_regs[$];
+
+  // a read, then a write, in the first cycle out of reset
+  for (int pass = 0; pass < 2; pass++) begin
+    rst_n <= 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    host_reset_state();
+    if (pass == 0) steps.push_back(step_expect(REG_ID, ID_VALUE));
+    else steps.push_back(step_write(REG_IRQ_ENABLE, 32'h5));
+    reg_script(steps, "first cycle out of reset");
+  end
+  steps.push_back(step_expect(REG_IRQ_ENABLE, 32'h5));
+  reg_script(steps, "IRQ_ENABLE written in the first cycle out of reset");
+
+  // reset values
+  apply_reset(4);
+  if (irq !== 1'b0) fail("irq high after reset");
+  build = 32'(BUTTERFLIES) | 32'(LOGN_MAX) << 8 | 32'(L_MAX) << 12 | 32'(AXI_DATA_W / 8) << 16;
+  steps.push_back(step_expect(REG_ID, ID_VALUE));
+  steps.push_back(step_expect(REG_BUILD, build, 32'h00FF_FFFF));
+  zero_regs = '{
+      REG_CTRL,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_ERR_INFO,
+      REG_ERR_ADDR_LO,
+      REG_ERR_ADDR_HI,
+      REG_CMD_BASE_LO,
+      REG_CMD_BASE_HI,
+      REG_CMD_LOG2SIZE,
+      REG_CMD_TAIL,
+      REG_CMD_HEAD,
+      REG_CPL_BASE_LO,
+      REG_CPL_BASE_HI,
+      REG_CPL_LOG2SIZE,
+      REG_CPL_HEAD,
+      REG_CPL_TAIL,
+      REG_WS_BASE_LO,
+      REG_WS_BASE_HI
+  };
+  foreach (zero_regs[i]) steps.push_back(step_expect(zero_regs[i], 32'h0));
+  for (int unsigned s = 0; s < 8; s++)
+    for (int unsigned w = 0; w < 8; w++)
+      steps.push_back(step_expect(REG_SET + SET_STRIDE * s + 4 * w, 32'h0));
+  for (int unsigned e = 0; e < 32; e++)
+    steps.push_back(step_expect(REG_PRIME + PRIME_STRIDE * e + 'h1C, 32'h0));
+  reg_script(steps, "reset value");
+
+  // unmapped offsets read zero and ignore writes
+  unmapped = '{
+      'h001C,
+      'h0028,
+      'h003C,
+      'h0054,
+      'h0074,
+      'h0088,
+      'h00FC,
+      'h0200,
+      'h03FC,
+      'h0800,
+      'h4000,
+      'h7FFC
+  };
+  foreach (unmapped[i]) begin
+    steps.push_back(step_write(unmapped[i], 32'hFFFF_FFFF));
+    steps.push_back(step_expect(unmapped[i], 32'h0));
+  end
+  reg_script(steps, "unmapped offset");
+
+  // read/write registers, index width, tables
+  steps.push_back(step_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF));
+  steps.push_back(step_expect(REG_IRQ_ENABLE, 32'h7));
+  steps.push_back(step_write(REG_IRQ_ENABLE, 32'h0));
+  steps.push_back(step_write(REG_CMD_BASE_LO, 32'h1234_0000));
+  steps.push_back(step_write(REG_CMD_BASE_HI, 32'hFFFF_FF56));
+  steps.push_back(step_write(REG_CPL_BASE_LO, 32'h789A_0000));
+  steps.push_back(step_write(REG_CPL_BASE_HI, 32'hFFFF_FFBC));
+  steps.push_back(step_write(REG_WS_BASE_LO, 32'hDEF0_0000));
+  steps.push_back(step_write(REG_WS_BASE_HI, 32'hFFFF_FF12));
+  steps.push_back(step_write(REG_CMD_LOG2SIZE, 32'h9));
+  steps.push_back(step_write(REG_CPL_LOG2SIZE, 32'h3));
+  steps.push_back(step_expect(REG_CMD_BASE_LO, 32'h1234_0000));
+  steps.push_back(step_expect(REG_CMD_BASE_HI, 32'(8'h56 & ((1 << (AXI_ADDR_W - 32)) - 1))));
+  steps.push_back(step_expect(REG_CPL_BASE_LO, 32'h789A_0000));
+  steps.push_back(step_expect(REG_CPL_BASE_HI, 32'(8'hBC & ((1 << (AXI_ADDR_W - 32)) - 1))));
+  steps.push_back(step_expect(REG_WS_BASE_LO, 32'hDEF0_0000));
+  steps.push_back(step_expect(REG_WS_BASE_HI, 32'(8'h12 & ((1 << (AXI_ADDR_W - 32)) - 1))));
+  steps.push_back(step_expect(REG_CMD_LOG2SIZE, 32'h9));
+  steps.push_back(step_expect(REG_CPL_LOG2SIZE, 32'h3));
+  steps.push_back(step_write(REG_CPL_HEAD, 32'hFFFF_FFFD));
+  steps.push_back(step_expect(REG_CPL_HEAD, 32'h5));
+  // a size above 12 reads back as written and acts as 12
+  steps.push_back(step_write(REG_CPL_LOG2SIZE, 32'hD));
+  steps.push_back(step_expect(REG_CPL_LOG2SIZE, 32'hD));
+  steps.push_back(step_write(REG_CPL_HEAD, 32'hFFFF_FFFF));
+  steps.push_back(step_expect(REG_CPL_HEAD, 32'hFFF));
+  steps.push_back(step_write(REG_CPL_HEAD, 32'h0));
+  // only the defined fields of a set and of a prime entry are kept
+  for (int unsigned w = 0; w < 8; w++)
+    steps.push_back(step_write(REG_SET + 5 * SET_STRIDE + 4 * w, '1));
+  steps.push_back(step_expect(REG_SET + 5 * SET_STRIDE, 32'h800F_FF1F));
+  steps.push_back(step_expect(REG_SET + 5 * SET_STRIDE + 4, 32'h0003_FFFF));
+  steps.push_back(step_expect(REG_SET + 5 * SET_STRIDE + 8, 32'h001F_1F1F));
+  steps.push_back(step_expect(REG_SET + 5 * SET_STRIDE + 'hC, 32'h0000_1FFF));
+  for (int unsigned w = 4; w < 8; w++)
+    steps.push_back(step_expect(REG_SET + 5 * SET_STRIDE + 4 * w, 32'h0));
+  steps.push_back(step_write(REG_PRIME + 17 * PRIME_STRIDE + 'h1C, '1));
+  steps.push_back(step_expect(REG_PRIME + 17 * PRIME_STRIDE + 'h1C, 32'h0));
+  push_set(steps, 3, cfg_word(13, 5, 7, 2, 1'b1), 32'h2_0001, bases_word(1, 9, 20), 32'h1ABC);
+  steps.push_back(step_expect(REG_SET + 3 * SET_STRIDE, cfg_word(13, 5, 7, 2, 1'b1)));
+  steps.push_back(step_expect(REG_SET + 3 * SET_STRIDE + 4, 32'h2_0001));
+  steps.push_back(step_expect(REG_SET + 3 * SET_STRIDE + 8, bases_word(1, 9, 20)));
+  steps.push_back(step_expect(REG_SET + 3 * SET_STRIDE + 'hC, 32'h1ABC));
+  steps.push_back(step_expect(REG_SET + 3 * SET_STRIDE + 'h10, 32'h0));
+  for (int unsigned w = 0; w < 7; w++)
+    steps.push_back(step_write(REG_PRIME + 17 * PRIME_STRIDE + 4 * w, 32'h4000_0001 + w));
+  for (int unsigned w = 0; w < 7; w++)
+    steps.push_back(step_expect(REG_PRIME + 17 * PRIME_STRIDE + 4 * w, 32'h4000_0001 + w));
+  steps.push_back(step_write(REG_CONST, 32'hCAFE_0001));
+  steps.push_back(step_write(REG_CONST + 4 * 8191, 32'hCAFE_1FFF));
+  steps.push_back(step_expect(REG_CONST, 32'hCAFE_0001));
+  steps.push_back(step_expect(REG_CONST + 4 * 8191, 32'hCAFE_1FFF));
+  // RESUME reads back as zero and an empty ring stays idle
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE | CTRL_RESUME));
+  steps.push_back(step_expect(REG_CTRL, CTRL_ENABLE));
+  steps.push_back(step_write(REG_CTRL, 32'h0));
+  steps.push_back(step_expect(REG_STATUS, 32'h0, 32'hF));
+  steps.push_back(step_write(REG_IRQ_ENABLE, 32'h7));
+  reg_script(steps, "register access");
+  repeat (4) @(posedge clk);
+  if (irq !== 1'b0) fail("irq high with IRQ_STATUS clear");
+
+  // back to reset values
+  apply_reset(3);
+  steps.push_back(step_expect(REG_IRQ_ENABLE, 32'h0));
+  steps.push_back(step_expect(REG_CMD_BASE_LO, 32'h0));
+  steps.push_back(step_expect(REG_SET + 3 * SET_STRIDE, 32'h0));
+  steps.push_back(step_expect(REG_CPL_LOG2SIZE, 32'h0));
+  reg_script(steps, "after reset");
+  if (u_mem.ar_count != 0 || u_mem.aw_count != 0) fail("memory traffic without a command");
+endtask
+
+task test_bad_param();
+  bad_case_t   cases [$];
+  bad_case_t   base;
+  bad_case_t   item;
+  int unsigned count;
+  reg_step_t   steps [$];
+
+  setup_plain_engine();
+  base.name = "";
+  base.set_index = 1;
+  base.cfg = cfg_word(12, 2, 4, 1, 1'b1);
+  base.t = 32'd65537;
+  base.bases = bases_word(0, 12, 24);
+  base.consts = 32'd0;
+  base.desc = plain_desc(32'h0000_0102, 32'h0);
+
+  item = base;
+  item.name = "opcode 0";
+  item.desc.op = 32'h0000_0100;
+  cases.push_back(item);
+  item = base;
+  item.name = "opcode 3";
+  item.desc.op = 32'h0000_0103;
+  cases.push_back(item);
+  item = base;
+  item.name = "opcode 0x82";
+  item.desc.op = 32'h0000_0182;
+  cases.push_back(item);
+  item = base;
+  item.name = "set never written";
+  item.desc.op = 32'h0000_0501;
+  cases.push_back(item);
+  item = base;
+  item.name = "VALID clear";
+  item.cfg = cfg_word(12, 2, 4, 1, 1'b0);
+  cases.push_back(item);
+  item = base;
+  item.name = "log2 N 11";
+  item.cfg = cfg_word(11, 2, 4, 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "log2 N above LOGN_MAX";
+  item.cfg = cfg_word(LOGN_MAX + 1, 2, 4, 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "l 0";
+  item.cfg = cfg_word(12, 0, 4, 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "l above L_MAX";
+  item.cfg = cfg_word(12, L_MAX + 1, 4, L_MAX + 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "dnum 0";
+  item.cfg = cfg_word(12, 2, 4, 0, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "dnum above l";
+  item.cfg = cfg_word(12, 2, 4, 3, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "k 0";
+  item.cfg = cfg_word(12, 2, 0, 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "k above L_MAX + 2";
+  item.cfg = cfg_word(12, 2, L_MAX + 3, 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "t 1";
+  item.t = 32'd1;
+  cases.push_back(item);
+  item = base;
+  item.name = "t above 2^17 + 1";
+  item.t = 32'h2_0002;
+  cases.push_back(item);
+  item = base;
+  item.name = "q run past entry 31";
+  item.bases = bases_word(31, 12, 24);
+  cases.push_back(item);
+  item = base;
+  item.name = "B run past entry 31";
+  item.bases = bases_word(0, 29, 24);
+  cases.push_back(item);
+  item = base;
+  item.name = "P run past entry 31";
+  item.bases = bases_word(0, 12, 31);
+  cases.push_back(item);
+  item = base;
+  item.name = "directory past word 8191";
+  item.consts = 32'd8188;
+  cases.push_back(item);
+  item = base;
+  item.name = "ADDR_A not 4 KiB aligned";
+  item.desc.addr_a += 'h800;
+  cases.push_back(item);
+  item = base;
+  item.name = "ADDR_B not 4 KiB aligned";
+  item.desc.addr_b += 'h40;
+  cases.push_back(item);
+  item = base;
+  item.name = "ADDR_KEY not 4 KiB aligned";
+  item.desc.addr_key += 'h4;
+  cases.push_back(item);
+  item = base;
+  item.name = "ADDR_OUT not 4 KiB aligned";
+  item.desc.addr_out += 'h100;
+  cases.push_back(item);
+  item = base;
+  item.name = "MUL with ADDR_OUT not 4 KiB aligned";
+  item.desc.op = 32'h0000_0101;
+  item.desc.addr_out += 'h200;
+  cases.push_back(item);
+
+  count = 0;
+  foreach (cases[i]) begin
+    int unsigned slot;
+    item = cases[i];
+    item.desc.tag = 32'hBAD0_0000 + i;
+    $display("[%0t] TB bad_param %0d: %s", $time, i, item.name);
+    push_set(steps, item.set_index, item.cfg, item.t, item.bases, item.consts);
+    reg_script(steps, item.name);
+    slot = cmd_tail;
+    write_desc(slot, item.desc);
+    expected_tags.push_back(item.desc.tag);
+    u_mem.clear_counters();
+    submit((cmd_tail + 1) & (cmd_size - 1));
+    if (i != 0) begin
+      steps.push_back(
+          step_expect(
+          REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, STATUS_ACTIVE | STATUS_HALTED | STATUS_RUNNING
+          ));
+      reg_script(steps, "doorbell while halted");
+      expect_no_fetch(600, slot, "halted ring");
+      resume();
+    end
+    wait_records(records_seen + 1, 200000);
+    expect_record((cpl_seen - 1) & (cpl_size - 1), item.desc.tag, RECORD_BAD_PARAM, 32'h0, 64'h0,
+                  item.name);
+    if (u_mem.ar_count != 1 || u_mem.ar_cmd_count != 1 || u_mem.aw_count != 1
+            || u_mem.aw_cpl_count != 1)
+      fail($sformatf(
+           "%s: %0d reads and %0d writes, expected the descriptor and the record only",
+           item.name,
+           u_mem.ar_count,
+           u_mem.aw_count
+           ));
+    steps.push_back(step_expect(REG_STATUS, STATUS_HALTED, 32'hF));
+    steps.push_back(step_expect(REG_CMD_HEAD, cmd_tail));
+    reg_script(steps, item.name);
+    count++;
+  end
+  resume();
+  steps.push_back(step_expect(REG_STATUS, 32'h0, 32'hF));
+  reg_script(steps, "after the last resume");
+  finish_case();
+  $display("[%0t] TB bad_param: %0d commands rejected", $time, count);
+endtask
+
+task test_err_desc_fetch();
+  bit [31:0] info;
+  desc_t desc;
+  reg_step_t steps[$];
+  setup_plain_engine();
+  // a fetch that wrongly succeeds lands on a bad opcode, not on a computation
+  desc = plain_desc(32'h0000_0100, 32'h1111_1111);
+  write_desc(0, desc);
+  u_mem.err_rd_enable = 1'b1;
+  u_mem.err_rd_window.lo = cmd_base;
+  u_mem.err_rd_window.hi = cmd_base + DESC_BYTES;
+  u_mem.err_rd_matches = 0;
+  u_mem.clear_counters();
+  expected_tags.push_back(32'h0);
+  submit(1);
+  wait_records(1, 200000);
+  info = err_info_word(1'b0, u_mem.err_resp);
+  expect_record(0, 32'h0, RECORD_AXI_ERROR, info, cmd_base, "descriptor fetch error");
+  if (u_mem.ar_count != 1 || u_mem.aw_count != 1)
+    fail($sformatf(
+         "descriptor fetch error: %0d reads and %0d writes", u_mem.ar_count, u_mem.aw_count));
+  push_err_regs(steps, info, cmd_base);
+  steps.push_back(step_expect(REG_STATUS, STATUS_HALTED, 32'hF));
+  reg_script(steps, "descriptor fetch error");
+
+  // the next command gets its own record with clean error fields
+  u_mem.err_rd_enable = 1'b0;
+  desc.tag = 32'h2222_2222;
+  write_desc(1, desc);
+  expected_tags.push_back(desc.tag);
+  resume();
+  submit(2);
+  wait_records(2, 200000);
+  expect_record(1, desc.tag, RECORD_BAD_PARAM, 32'h0, 64'h0, "command after a fetch error");
+  resume();
+  finish_case();
+endtask
+
+task test_err_record_fatal();
+  reg_step_t steps[$];
+  bit [31:0] info;
+  bit [31:0] status;
+  longint unsigned start;
+  desc_t desc;
+  setup_plain_engine();
+  desc = plain_desc(32'h0000_0100, 32'h3333_3333);
+  write_desc(0, desc);
+  u_mem.err_wr_enable = 1'b1;
+  u_mem.err_wr_window.lo = cpl_base;
+  u_mem.err_wr_window.hi = cpl_base + RECORD_BYTES;
+  u_mem.err_wr_matches = 0;
+  u_mem.clear_counters();
+  submit(1);
+
+  start = cycle;
+  forever begin
+    reg_read(REG_STATUS, status);
+    if (status[3]) break;
+    if (cycle - start > 200000) fail("STATUS.FATAL not set after a record write error");
+    repeat (16) @(posedge clk);
+  end
+  if (irq !== 1'b1) fail("irq low with STATUS.FATAL set");
+  info = err_info_word(1'b1, u_mem.err_resp);
+  steps.push_back(step_expect(REG_IRQ_STATUS, IRQ_FATAL, IRQ_FATAL));
+  // still active, and not running while fatal
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_FATAL, 32'hF));
+  steps.push_back(step_expect(REG_CMD_HEAD, 32'h0));
+  steps.push_back(step_expect(REG_CPL_TAIL, 32'h0));
+  push_err_regs(steps, info, cpl_base);
+  reg_script(steps, "record write error");
+  expect_no_fetch(2000, 0, "fatal engine");
+  if (u_mem.refused_words.num() != RECORD_BYTES / 4)
+    fail("record write error: refused record not captured");
+
+  // host fixes the cause and asks for the same record again
+  u_mem.err_wr_enable = 1'b0;
+  u_mem.fill(cpl_base, RECORD_BYTES / 4, 32'hA5A5_A5A5);
+  expected_tags.push_back(desc.tag);
+  steps.push_back(step_write(REG_IRQ_STATUS, IRQ_FATAL));
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE | CTRL_FATAL_CLEAR));
+  reg_script(steps, "fatal clear");
+  wait_records(1, 200000);
+  for (int w = 0; w < RECORD_BYTES / 4; w++)
+    if (peek(cpl_base + 4 * w) != u_mem.refused_words[cpl_base+4*w])
+      fail($sformatf(
+           "rewritten record word %0d is 0x%08h, the refused one was 0x%08h",
+           w,
+           peek(
+               cpl_base + 4 * w
+           ),
+           u_mem.refused_words[cpl_base+4*w]
+           ));
+  expect_record(0, desc.tag, RECORD_BAD_PARAM, 32'h0, 64'h0, "rewritten record");
+  steps.push_back(step_expect(REG_STATUS, STATUS_HALTED, 32'hF));
+  reg_script(steps, "after FATAL_CLEAR");
+  resume();
+  finish_case();
+endtask
+
+task test_reset_mid_traffic();
+  reg_step_t steps[$];
+  int unsigned reset_regs[$];
+  int unsigned resets;
+  string tokens[$];
+  longint unsigned first_tail;
+  need_case();
+  if (!$value$plusargs("resets=%d", resets)) resets = 2;
+  first_tail = 0;
+  foreach (cs.ops[i]) begin
+    split(cs.ops[i], tokens);
+    if (tokens[0] == "submit" && tokens.size() == 2) begin
+      void'(parse_hex(tokens[1], first_tail));
+      break;
+    end
+  end
+  if (first_tail == 0) fail("case has no submit step");
+  reset_regs = '{
+      REG_STATUS,
+      REG_CTRL,
+      REG_IRQ_STATUS,
+      REG_CMD_HEAD,
+      REG_CMD_TAIL,
+      REG_CPL_TAIL,
+      REG_CPL_HEAD,
+      REG_ERR_INFO,
+      REG_CMD_BASE_LO,
+      REG_CPL_BASE_LO
+  };
+
+  for (int unsigned r = 0; r < resets; r++) begin
+    int unsigned target;
+    longint unsigned start;
+    program_case();
+    u_mem.clear_counters();
+    submit(int'(first_tail));
+    target = $urandom_range(400, 8);
+    start  = cycle;
+    while (u_mem.ar_count + u_mem.aw_count < target && u_mem.aw_cpl_count == 0) begin
+      @(posedge clk);
+      if (cycle - start > timeout_cycles) fail("reset_mid_traffic: no memory traffic");
+    end
+    repeat ($urandom_range(40, 0)) @(posedge clk);
+    $display("[%0t] TB reset with %s", $time, u_mem.outstanding_text());
+
+    // a register read is in flight too
+    fork
+      begin
+        logic [31:0] data;
+        logic [ 1:0] resp;
+        u_axil.read(16'(REG_STATUS), data, resp);
+      end
+    join_none
+    @(posedge clk);
+    apply_reset($urandom_range(20, 2));
+    if (u_mem.outstanding() != 0)
+      fail({"memory kept bursts over reset: ", u_mem.outstanding_text()});
+    if (irq !== 1'b0) fail("irq high after reset");
+    foreach (reset_regs[i]) steps.push_back(step_expect(reset_regs[i], 32'h0));
+    reg_script(steps, "after reset in traffic");
+    u_mem.clear_counters();
+    repeat (500) @(posedge clk);
+    if (u_mem.ar_count != 0 || u_mem.aw_count != 0) fail("memory traffic after reset");
+    u_mem.load(cs.path("mem.hex"));
+  end
+
+  program_case();
+  run_ops(1'b0);
+endtask
+
+// AXI error on every burst of one region of the first command, then the
+// same command again without errors
+task test_axi_error(string target, bit write);
+  reg_step_t steps[$];
+  string channel;
+  desc_t desc;
+  set_t set;
+  window_t window;
+  check_word_t expected[$];
+  longint unsigned lb;
+  longint unsigned ws_limbs;
+  longint unsigned ws_base;
+  bit [31:0] info;
+  need_case();
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  lb = limb_bytes(set);
+  ws_base = {32'(shadow_value(REG_WS_BASE_HI)), 32'(shadow_value(REG_WS_BASE_LO))} & ADDR_MASK;
+  ws_limbs = 4 * set.k + 3 * (set.l + set.k) + 3 * set.k + 3 * set.l + set.dnum * (set.l + set.alpha)
+               + 2 * set.alpha + 2 * set.l;
+  if (target == "key") begin
+    if (desc.op[7:0] != OP_MUL_RELIN) fail("the first command of the case is not MUL_RELIN");
+    window.lo = desc.addr_key;
+    window.hi = desc.addr_key + 2 * set.dnum * (set.l + set.alpha) * lb;
+  end else if (target == "a") begin
+    window.lo = desc.addr_a;
+    window.hi = desc.addr_a + 2 * set.l * lb;
+  end else if (target == "out") begin
+    window.lo = desc.addr_out;
+    window.hi = desc.addr_out + out_bytes(desc, set);
+  end else begin
+    window.lo = ws_base;
+    window.hi = ws_base + ws_limbs * lb;
+  end
+  channel = "reads";
+  if (write) channel = "writes";
+  if (write) begin
+    u_mem.err_wr_enable  = 1'b1;
+    u_mem.err_wr_window  = window;
+    u_mem.err_wr_matches = 0;
+  end else begin
+    u_mem.err_rd_enable  = 1'b1;
+    u_mem.err_rd_window  = window;
+    u_mem.err_rd_matches = 0;
+  end
+  $display("[%0t] TB error window 0x%010h..0x%010h on %0s, response %0d from burst %0d", $time,
+           window.lo, window.hi, channel, u_mem.err_resp, u_mem.err_after);
+  u_mem.clear_counters();
+  u_mem.watch_enable = 1'b1;
+  u_mem.watch_window.lo = desc.addr_out;
+  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  expected_tags.push_back(desc.tag);
+  submit(1);
+  wait_records(1, timeout_cycles);
+  if (u_mem.error_events.size() == 0) fail("no burst of the error window got an error response");
+  info = err_info_word(u_mem.error_events[0].write, u_mem.err_resp);
+  expect_record(0, desc.tag, RECORD_AXI_ERROR, info, u_mem.error_events[0].addr,
+                "AXI error record");
+  push_err_regs(steps, info, u_mem.error_events[0].addr);
+  steps.push_back(step_expect(REG_STATUS, STATUS_HALTED, 32'hF));
+  reg_script(steps, "after an AXI error");
+
+  // the same command again, now without errors
+  u_mem.watch_enable  = 1'b0;
+  u_mem.err_rd_enable = 1'b0;
+  u_mem.err_wr_enable = 1'b0;
+  if (cmd_size < 2) fail("command ring too small to repeat the command");
+  desc.tag = desc.tag ^ 32'h8000_0000;
+  write_desc(1, desc);
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'h5A5A_5A5A);
+  expected_tags.push_back(desc.tag);
+  resume();
+  submit(2);
+  wait_records(2, timeout_cycles);
+  expect_record(1, desc.tag, RECORD_DONE, 32'h0, 64'h0, "command after an AXI error");
+  compare_words(expected, "output after an AXI error");
+  finish_case();
+endtask
+
+task test_ring_wrap();
+  desc_t desc;
+  set_t set;
+  check_word_t expected[$];
+  int unsigned iterations;
+  int unsigned done;
+  bit [31:0] cmd_log2;
+  cmd_log2 = 0;
+  need_case();
+  foreach (cs.regs[i]) if (cs.regs[i].addr == REG_CMD_LOG2SIZE) cmd_log2 = cs.regs[i].data & 32'hF;
+  if (cmd_log2 < 1) fail("case command ring holds no command");
+  reg_override[REG_CMD_LOG2SIZE] = cmd_log2 > 2 ? 2 : cmd_log2;
+  reg_override[REG_CPL_LOG2SIZE] = 1;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  if (!$value$plusargs("iterations=%d", iterations)) iterations = 7;
+  done = 0;
+  while (done < iterations) begin
+    int unsigned batch;
+    int unsigned tail;
+    batch = $urandom_range(cmd_size - 1, 1);
+    if (batch > iterations - done) batch = iterations - done;
+    tail = cmd_tail;
+    for (int unsigned b = 0; b < batch; b++) begin
+      desc_t copy;
+      copy = desc;
+      copy.tag = desc.tag ^ ((done + b + 1) << 20);
+      write_desc(tail, copy);
+      expected_tags.push_back(copy.tag);
+      tail = (tail + 1) & (cmd_size - 1);
+    end
+    u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+    $display("[%0t] TB ring_wrap: %0d commands from slot %0d", $time, batch, cmd_tail);
+    submit(tail);
+    wait_records(done + batch, timeout_cycles * batch);
+    if (last_record[1][23:16] != RECORD_DONE) fail("ring_wrap: command did not complete");
+    compare_words(expected, "output in ring_wrap");
+    done += batch;
+  end
+  finish_case();
+endtask
+
+task test_cpl_ring_full();
+  reg_step_t steps[$];
+  desc_t desc;
+  desc_t second;
+  set_t set;
+  check_word_t expected[$];
+  longint unsigned quiet;
+  need_case();
+  reg_override[REG_CPL_LOG2SIZE] = 1;
+  program_case();
+  if (cmd_size < 2) fail("case command ring holds no command");
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  if (!$value$plusargs("quiet_cycles=%d", quiet)) quiet = 50000;
+  auto_consume = 1'b0;
+
+  expected_tags.push_back(desc.tag);
+  submit(1);
+  wait_records(1, timeout_cycles);
+
+  // the ring is full now, so the second record has to wait
+  second = desc;
+  second.tag = desc.tag ^ 32'h4000_0000;
+  write_desc(1, second);
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+  u_mem.clear_counters();
+  expected_tags.push_back(second.tag);
+  submit(2);
+  wait_quiet(quiet, timeout_cycles, "cpl_ring_full");
+  if (u_mem.aw_cpl_count != 0) fail("record written into a full completion ring");
+  steps.push_back(step_expect(REG_CPL_TAIL, 32'h1));
+  steps.push_back(step_expect(REG_CMD_HEAD, 32'h1));
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_RUNNING, 32'hF));
+  reg_script(steps, "record waiting for room");
+  compare_words(expected, "output with the record waiting");
+
+  steps.push_back(step_write(REG_CPL_HEAD, 32'h1));
+  reg_script(steps, "room for the record");
+  wait_records(2, timeout_cycles);
+  expect_record(1, second.tag, RECORD_DONE, 32'h0, 64'h0, "record after room was made");
+  auto_consume = 1'b1;
+  steps.push_back(step_write(REG_CPL_HEAD, cpl_seen));
+  reg_script(steps, "consume");
+  finish_case();
+endtask
+
+task test_table_write_while_active();
+  reg_step_t steps[$];
+  bit [31:0] data;
+  desc_t desc;
+  set_t set;
+  check_word_t expected[$];
+  int unsigned set_addr;
+  int unsigned prime_addr;
+  int unsigned const_addr;
+  int unsigned attempts;
+  bit [31:0] bases;
+  longint unsigned start;
+  need_case();
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  set_addr = REG_SET + SET_STRIDE * desc.op[10:8];
+  bases = shadow_value(set_addr + 8);
+  prime_addr = REG_PRIME + PRIME_STRIDE * bases[4:0];
+  const_addr = REG_CONST + 4 * set.consts;
+
+  // hold the record response back so the command stays active while we poke
+  u_mem.bdelay_enable = 1'b1;
+  u_mem.bdelay_window = u_mem.cpl_ring;
+  u_mem.bdelay_cycles = 20000;
+  u_mem.clear_counters();
+  expected_tags.push_back(desc.tag);
+  submit(1);
+  steps.push_back(step_write(set_addr, 32'h0, RESP_SLVERR));
+  reg_script(steps, "table write right after the doorbell");
+  attempts = 1;
+  start = cycle;
+  while (u_mem.aw_cpl_count == 0 || cycle < u_mem.record_aw_cycle + 10000) begin
+    case ($urandom_range(
+        5
+    ))
+      // reserved words are refused too
+      0: steps.push_back(step_write(set_addr + 4 * $urandom_range(7), $urandom, RESP_SLVERR));
+      1: steps.push_back(step_write(prime_addr + 4 * $urandom_range(7), $urandom, RESP_SLVERR));
+      2:
+      steps.push_back(step_write(
+                      const_addr + 4 * $urandom_range(3 + set.dnum), $urandom, RESP_SLVERR));
+      3: steps.push_back(step_expect(set_addr, shadow_value(set_addr)));
+      4: steps.push_back(step_expect(prime_addr, shadow_value(prime_addr)));
+      default: steps.push_back(step_write(REG_IRQ_ENABLE, 32'h7));
+    endcase
+    reg_script(steps, "table access while active");
+    reg_read(const_addr, data, RESP_SLVERR);
+    if (data != 0) fail($sformatf("refused CONST read returned 0x%08h", data));
+    attempts++;
+    if (cycle - start > timeout_cycles) fail("table_write_while_active: no record");
+    repeat ($urandom_range(2000, 100)) @(posedge clk);
+  end
+  $display("[%0t] TB %0d register accesses while active", $time, attempts);
+  wait_records(1, timeout_cycles);
+  compare_words(expected, "output after refused table writes");
+
+  // accepted again once idle
+  steps.push_back(step_expect(REG_STATUS, 32'h0, STATUS_ACTIVE));
+  steps.push_back(step_expect(const_addr, shadow_value(const_addr)));
+  steps.push_back(step_expect(prime_addr, shadow_value(prime_addr)));
+  steps.push_back(step_write(set_addr + 4, shadow_value(set_addr + 4)));
+  reg_script(steps, "tables after the command");
+  u_mem.bdelay_enable = 1'b0;
+  finish_case();
+endtask
+
+task test_chained_commands();
+  need_case();
+  if (cs.get("n_commands", 0) < 2) fail("chained_commands needs a case with two commands or more");
+  program_case();
+  run_ops(1'b1);
+endtask
+
+task run_test(string name);
+  if (name == "axil_first_cycle_after_reset") test_axil_first_cycle_after_reset();
+  else if (name == "bad_param") test_bad_param();
+  else if (name == "err_desc_fetch") test_err_desc_fetch();
+  else if (name == "err_record_fatal") test_err_record_fatal();
+  else if (name == "reset_mid_traffic") test_reset_mid_traffic();
+  else if (name == "slverr_key_fetch") test_axi_error("key", 1'b0);
+  else if (name == "slverr_input_fetch") test_axi_error("a", 1'b0);
+  else if (name == "slverr_output_write") test_axi_error("out", 1'b1);
+  else if (name == "slverr_workspace_read") test_axi_error("ws", 1'b0);
+  else if (name == "slverr_workspace_write") test_axi_error("ws", 1'b1);
+  else if (name == "ring_wrap") test_ring_wrap();
+  else if (name == "cpl_ring_full") test_cpl_ring_full();
+  else if (name == "table_write_while_active") test_table_write_while_active();
+  else if (name == "chained_commands") test_chained_commands();
+  else fail({"unknown test ", name});
+endtask

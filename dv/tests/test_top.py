@@ -1,0 +1,224 @@
+"""Top-level bench runs: model cases, directed scenarios and BFM self-tests."""
+
+import pytest
+
+from conftest import BUILD, BUILDS, CASE_SPECS, ROOT, case_config, case_spec, run_logged
+
+FAIL_MARKS = ("TB FAIL", "Assertion failed", "%Error", "%Fatal")
+
+
+def check_output(code, output, log):
+    """A run passes with exit code 0, TB PASS and no failure line."""
+    if code is None:
+        pytest.fail(f"simulation killed on its wall-clock limit, see {log}")
+    bad = [line for line in output.splitlines() if any(mark in line for mark in FAIL_MARKS)]
+    if bad:
+        pytest.fail("\n".join(bad[:10]) + f"\nsee {log}")
+    assert code == 0, f"exit code {code}, see {log}"
+    assert "TB PASS" in output, f"no TB PASS, see {log}"
+
+
+def simulate(binary, log, plusargs, timeout):
+    command = [binary] + plusargs
+    code, output = run_logged(command, log, timeout)
+    check_output(code, output, log)
+    return output
+
+
+def seed_args(seed):
+    return [f"+seed={seed}", f"+verilator+seed+{seed}"]
+
+
+def is_slow(name):
+    sets = case_spec(name)["sets"]
+    return any(s["logn"] >= 14 or s["l"] >= 8 for s in sets)
+
+
+def fits(name, build):
+    limits = BUILDS[build]
+    sets = case_spec(name)["sets"]
+    return all(s["logn"] <= limits["LOGN_MAX"] and s["l"] <= limits["L_MAX"] for s in sets)
+
+
+def decrypt(case_dir, log):
+    if "dump " not in (case_dir / "ops.txt").read_text():
+        return
+    command = ["python3", ROOT / "dv" / "model" / "decrypt_check.py", "--case-dir", case_dir]
+    code, _ = run_logged(command, log, timeout=3600)
+    assert code == 0, f"decryption check failed, see {log}"
+
+
+CASE_NAMES = sorted(path.stem for path in CASE_SPECS.glob("*.json"))
+
+# every case on the default build, the small ones on the narrower builds too
+CASE_RUNS = [(name, "default") for name in CASE_NAMES]
+CASE_RUNS += [(name, build) for build in ("narrow", "mid", "small") for name in CASE_NAMES
+              if fits(name, build) and not is_slow(name)]
+
+
+def case_param(name, build):
+    marks = [pytest.mark.slow] if is_slow(name) else []
+    return pytest.param(name, build, id=f"{name}-{build}", marks=marks)
+
+
+@pytest.mark.parametrize("name,build", [case_param(n, b) for n, b in CASE_RUNS])
+def test_case(name, build, bench, make_case, tb_seed, sim_timeout):
+    binary = bench(build)
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / f"tb_{build}" / f"{name}_s{tb_seed}.log"
+    simulate(binary, log, [f"+case={case_dir}"] + seed_args(tb_seed), sim_timeout)
+    decrypt(case_dir, log.with_suffix(".decrypt.log"))
+
+
+# memory behaviour variants on cases that run quickly
+STRESS = {
+    "slow_memory": ["+lat_min=150", "+lat_max=450", "+stall_pct=30", "+blat_max=300"],
+    "fast_in_order": ["+lat_min=1", "+lat_max=4", "+stall_pct=0", "+blat_max=2",
+                      "+no_interleave"],
+    "heavy_stalls": ["+stall_pct=60", "+axil_skew_pct=80", "+axil_ready_delay=6"],
+}
+
+
+@pytest.mark.parametrize("variant", sorted(STRESS))
+@pytest.mark.parametrize("name", ["mulrelin_l1", "mulrelin_l4_d3"])
+def test_case_stress(name, variant, bench, make_case, tb_seed, sim_timeout):
+    binary = bench("default")
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / "tb_default" / f"{name}_{variant}_s{tb_seed}.log"
+    simulate(binary, log, [f"+case={case_dir}"] + STRESS[variant] + seed_args(tb_seed + 7),
+             sim_timeout)
+
+
+@pytest.mark.parametrize("name", ["mulrelin_l1", "two_sets"])
+def test_workspace_slow_stores(name, bench, make_case, tb_seed, sim_timeout):
+    """Workspace write responses held back by thousands of cycles."""
+    binary = bench("default")
+    case_dir = make_case(name, tb_seed)
+    config = case_config(case_dir)
+    low = int(config["ws_base_hex"], 16)
+    high = low + int(config["ws_bytes_hex"], 16)
+    log = BUILD / "tb_default" / f"{name}_bdelay_s{tb_seed}.log"
+    plusargs = [f"+case={case_dir}", f"+bdelay_lo={low:x}", f"+bdelay_hi={high:x}",
+                "+bdelay_cycles=5000"]
+    simulate(binary, log, plusargs + seed_args(tb_seed), sim_timeout)
+
+
+# directed scenarios that bring their own setup
+PLAIN_TESTS = ["axil_first_cycle_after_reset", "bad_param", "err_desc_fetch", "err_record_fatal"]
+
+
+@pytest.mark.parametrize("build", ["default", "small"])
+@pytest.mark.parametrize("test", PLAIN_TESTS)
+def test_directed_plain(test, build, bench, tb_seed, sim_timeout):
+    binary = bench(build)
+    log = BUILD / f"tb_{build}" / f"{test}_s{tb_seed}.log"
+    simulate(binary, log, [f"+test={test}"] + seed_args(tb_seed), sim_timeout)
+
+
+@pytest.mark.parametrize("test", ["err_desc_fetch", "err_record_fatal"])
+def test_directed_decerr(test, bench, tb_seed, sim_timeout):
+    binary = bench("default")
+    log = BUILD / "tb_default" / f"{test}_decerr_s{tb_seed}.log"
+    simulate(binary, log, [f"+test={test}", "+err_resp=3"] + seed_args(tb_seed), sim_timeout)
+
+
+# directed scenarios on a model case: test, case, extra plusargs
+CASE_TESTS = [
+    ("reset_mid_traffic", "mulrelin_l1", []),
+    ("slverr_key_fetch", "mulrelin_l1", ["+err_resp=2"]),
+    ("slverr_key_fetch", "mulrelin_l4_d3", ["+err_resp=3", "+err_after=5"]),
+    ("slverr_input_fetch", "mulrelin_l1", ["+err_after=3"]),
+    ("slverr_output_write", "mulrelin_l1", []),
+    ("slverr_workspace_read", "mulrelin_l1", ["+err_after=20"]),
+    ("slverr_workspace_write", "mulrelin_l1", ["+err_after=12", "+err_resp=3"]),
+    ("ring_wrap", "mulrelin_l1", ["+iterations=5"]),
+    ("cpl_ring_full", "mulrelin_l1", []),
+    ("table_write_while_active", "mulrelin_l1", []),
+    ("chained_commands", "two_sets", []),
+    ("chained_commands", "e2e_seed01", []),
+]
+
+
+def case_test_param(test, name, extra):
+    marks = [pytest.mark.slow] if is_slow(name) else []
+    return pytest.param(test, name, extra, id=f"{test}-{name}", marks=marks)
+
+
+@pytest.mark.parametrize("test,name,extra", [case_test_param(*entry) for entry in CASE_TESTS])
+def test_directed_case(test, name, extra, bench, make_case, tb_seed, sim_timeout):
+    binary = bench("default")
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / "tb_default" / f"{test}_{name}_s{tb_seed}.log"
+    simulate(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
+             sim_timeout)
+
+
+# The bench against the behavioural stand-in of sm_top. The stand-in replays
+# the expected outputs, so these runs test the bench and not the engine.
+STANDIN_CASES = [("mulrelin_l1", 256), ("two_sets", 256), ("e2e_seed01", 256), ("mulrelin_l1", 128)]
+
+
+@pytest.mark.parametrize("name,width", STANDIN_CASES)
+def test_standin_case(name, width, standin_bench, make_case, tb_seed):
+    binary = standin_bench(width)
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / f"tb_standin_{width}" / f"{name}_s{tb_seed}.log"
+    simulate(binary, log, [f"+case={case_dir}"] + seed_args(tb_seed), 1800)
+    decrypt(case_dir, log.with_suffix(".decrypt.log"))
+
+
+STANDIN_TESTS = PLAIN_TESTS + sorted({entry[0] for entry in CASE_TESTS})
+
+
+@pytest.mark.parametrize("width", [256, 128])
+@pytest.mark.parametrize("test", STANDIN_TESTS)
+def test_standin_directed(test, width, standin_bench, make_case, tb_seed):
+    binary = standin_bench(width)
+    name = "e2e_seed01" if test == "chained_commands" else "mulrelin_l1"
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / f"tb_standin_{width}" / f"{test}_s{tb_seed}.log"
+    simulate(binary, log, [f"+test={test}", f"+case={case_dir}"] + seed_args(tb_seed), 1800)
+
+
+# bench self-test against a register model and a random AXI4 master
+def selftest_case(width, seed):
+    directory = BUILD / f"tb_selftest_{width}" / f"case_s{seed}"
+    command = ["python3", ROOT / "dv" / "tb" / "selftest" / "make_case.py", "--out", directory,
+               "--seed", seed]
+    code, output = run_logged(command, directory.parent / "make_case.log", timeout=600)
+    assert code == 0, output
+    return directory
+
+
+@pytest.mark.parametrize("width", [256, 128])
+def test_bfm_selftest(width, selftest_bench, tb_seed):
+    binary = selftest_bench(width)
+    case_dir = selftest_case(width, tb_seed)
+    log = case_dir.parent / f"selftest_s{tb_seed}.log"
+    output = simulate(binary, log, [f"+case={case_dir}"] + seed_args(tb_seed), 1800)
+    assert "reads reordered" in output
+
+
+# each violation must be caught by the named checker or memory message
+VIOLATIONS = {
+    "len": "a_ar_len",
+    "cross4k": "a_ar_4k",
+    "size": "a_ar_size",
+    "drop_valid": "a_ar_hold",
+    "wlast": "a_wlast_beat",
+    "strobe": "a_w_strobes",
+    "raw": "overlaps a write without response",
+    "window": "outside every writable window",
+}
+
+
+@pytest.mark.parametrize("violation", sorted(VIOLATIONS))
+def test_checker_catches(violation, selftest_bench, tb_seed):
+    binary = selftest_bench(256)
+    case_dir = selftest_case(256, tb_seed)
+    log = case_dir.parent / f"violate_{violation}.log"
+    code, output = run_logged([binary, f"+case={case_dir}", f"+violate={violation}"]
+                              + seed_args(tb_seed), log, timeout=600)
+    assert code not in (0, None), f"violation {violation} not reported, see {log}"
+    assert VIOLATIONS[violation] in output, f"violation {violation} reported otherwise, see {log}"
+    assert "TB PASS" not in output
