@@ -3,8 +3,9 @@ Sulmona-FHE design
 
 This page explains how the engine computes a command, for a colleague who
 joins the design. The externally visible behaviour and every arithmetic format
-are in ``interface.rst``. Here we cover the units, what passes between them, and
-the reasons for the less obvious choices.
+are in ``interface.rst``. Here we cover the units, what passes between them,
+how the hardware computes each step, and the reasons for the less obvious
+choices.
 
 Overview
 --------
@@ -36,6 +37,251 @@ scoreboard says its inputs are complete and its outputs free.
                          +--------+---------+--------+--------+
                                    scratchpad ports
 
+Everything runs on one clock. The pipelines are cut for 360 MHz on ASAP7, so
+no stage holds more than one 32x32 multiply or one adder wider than 64 bits,
+and a stage with a 32x32 multiply registers its product before any
+carry-propagate add. Every modular multiply is an ``sm_modmul``. Each unit is
+split into the submodules below.
+
+=========== =================================================================
+Unit        Submodules
+=========== =================================================================
+sm_cmd      ``sm_cmd_tables`` (sets, prime table, constant RAM),
+            ``sm_cmd_ring`` (command and completion rings)
+sm_seq      ``sm_seq_expand`` with ``sm_seq_rom`` and ``sm_seq_decode``,
+            ``sm_seq_issue`` with five ``sm_seq_queue``, ``sm_seq_sb`` and
+            ``sm_seq_ready``
+sm_dma      ``sm_dma_rd`` and ``sm_dma_wr``, each with two ``sm_dma_gen``,
+            an ``sm_dma_arb``, an ``sm_dma_pool`` and an ``sm_dma_xtab``
+sm_spad     32 ``sm_ram_sp`` banks with one ``sm_spad_arb`` each
+sm_ntt      ``sm_ntt_seed``, ``sm_ntt_geom``, ``sm_ntt_addr``,
+            ``sm_ntt_twiddle``, ``sm_ntt_datapath`` with 16
+            ``sm_ntt_butterfly``
+sm_mac      four ``sm_mac_port`` and ``sm_mac_core``
+sm_bconv    ``sm_bconv_feed``, ``sm_bconv_in``, ``sm_bconv_array`` with 17
+            ``sm_bconv_pe``, ``sm_scale`` with two ``sm_scale_red``,
+            ``sm_bconv_wr``
+=========== =================================================================
+
+Arithmetic
+----------
+
+The results are defined in Arithmetic in ``interface.rst``. This section shows
+the number formats inside the engine and how each one stays within the
+pipelining rules. Residues are 32-bit words holding values below p, with
+``2^30 < p < 2^31``.
+
+Barrett multiplier
+~~~~~~~~~~~~~~~~~~
+
+``sm_modmul`` forms the product in stage 1 and hands it to ``sm_modred`` for
+the three reduction stages of Barrett multiplication in ``interface.rst``. It
+takes one operand pair per cycle, has a latency of four, and carries a tag of
+any width beside the data. Its ``en`` input freezes all four stages at once.
+
+===== ============================================== ========================
+Stage Registered content                             Width
+===== ============================================== ========================
+1     ``x = a b``                                    62 bits
+2     ``qhat = (x[61:30] mu) >> 32``, ``x[33:0]``    32 and 34 bits
+3     ``(qhat p) mod 2^34``, ``x[33:0]``             34 and 34 bits
+4     ``r``, ``r - p`` or ``r - 2p``                 32 bits
+===== ============================================== ========================
+
+Because ``r = x - qhat p`` lies in ``[0, 3p)``, which is below 2^33, the low 34
+bits of ``x`` and of ``qhat p`` determine it exactly. Stage 3 therefore keeps
+only the low bits of its product and leaves the subtraction to stage 4, where
+``r``, ``r - p`` and ``r - 2p`` are formed side by side and bit 33 of each
+selects the result. This keeps the multiply of stage 3 free of a following
+carry-propagate subtraction.
+
+Modular sums and differences (butterflies, MAC pre-adds, FINISH) form both
+candidates, ``a + b`` and ``a + b - p`` or ``a - b`` and ``a - b + p``, from
+the operands in parallel and select by the borrow, so each candidate needs one
+33-bit add.
+
+Lazy sums and wide reducers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two places add several products before reducing once.
+
+The KEYIP sum in ``sm_mac_core`` is 64 bits per coefficient. It holds the
+products ``ext_d key_{m,d}`` of at most two digits (each below 2^62) and, in a
+later chunk, the old accumulator, so it stays below 2^63 + 2^31. The fold
+splits it into ``hi = sum[63:32]`` and ``lo = sum[31:0]``, each below 2^32 and
+so below 4p, and brings both into ``[0, p)`` by subtracting 0, p, 2p or 3p in
+parallel. The result is ``(hi' c32 + lo') mod p`` with one Barrett multiply,
+where ``c32 = 2^32 mod p`` is the 32-bit negation of 3p when 3p fits 32 bits
+and of 2p otherwise. It is computed when the pass is accepted.
+
+The converter accumulator in each processing element is 67 bits per lane. A
+62-bit part takes the 62-bit products, and the carries out of bit 62 are
+counted in a 5-bit field that the carry joins one cycle late, so the adder is
+62 bits wide. Sixteen products fit (below 2^66). ``sm_scale_red`` reduces the
+sum modulo the output prime y together with the correction of the conversion,
+folding these terms:
+
+======== ===================== ==============================================
+Term     Source                Added as
+======== ===================== ==============================================
+``cnt``  accumulator 66 to 62  ``cnt e`` with ``e = 2^62 mod y`` (32 bits)
+``hi``   accumulator 61 to 31  ``hi d`` with ``d = 2^31 mod y = 2^31 - y``
+``lo``   accumulator 30 to 0   ``lo``
+``corr`` estimate              ``v[4:0] (y - C_m)``, or r for SCALE_A
+======== ===================== ==============================================
+
+Stage 1 of the reducer forms the three products, stage 2 adds the four terms
+into a value below 2^62, and stages 3 to 5 are the Barrett steps of
+``sm_modred`` with ``x[61:30]``. ``e`` is taken as ``-(y mu) mod 2^32``, which
+equals ``2^62 - y floor(2^62 / y)`` because that value is below 2^32, so only
+the low half of ``y mu`` is needed when the constants are loaded. The
+correction ``-v C_m`` is added as ``v (y - C_m)`` so that every term is
+positive.
+
+Overflow estimate
+~~~~~~~~~~~~~~~~~
+
+The estimate v of Base conversion in ``interface.rst`` is computed in
+``sm_bconv_in`` from ``y_j`` (31 bits) and ``F_j`` (96 bits), which the
+constant block stores as ``F0 = F[31:0]``, ``F1 = F[63:32]`` and
+``F2 = F[95:64]``. The term is exact:
+
+.. code-block:: text
+
+   term_j = floor(y F0 / 2^32) + y F1 + 2^32 y F2        (96 bits)
+
+   stage E1:  h  = (y F0) >> 32                           32 x 32 multiply
+   stage E2:  p1 = y F1                                   32 x 32 multiply
+   stage E3:  p2 = y F2,  s = h + p1                      multiply beside a 64-bit add
+   stage E4:  term = {s[63:32] + p2, s[31:0]}             64-bit add
+
+S is kept per lane as 64 fraction bits ``s_lo``, 36 integer bits ``s_hi`` and
+a one-bit carry out of ``s_lo`` that enters ``s_hi`` with the next term. At the
+end of a group of inputs the estimate is
+
+.. code-block:: text
+
+   v = s_hi + carry + (round mode ? s_lo[63] : 0)         (36 bits)
+
+which is ``floor((S + 2^63) / 2^64)`` or ``floor(S / 2^64)``. In a conversion
+every term is below 2^64, so v is at most n (16) and the correction uses
+``v[4:0]``. For PCONV the input stage first adds ``HALF_P`` modulo p.
+
+SCALE_A of Scale and round in ``interface.rst`` uses the same hardware. Its l q
+inputs skip the pre multiply (``y_i = x_i``), and ``F_i = floor(theta_i
+2^96)``, so the rounding r reaches about ``l 2^31``, which is why ``s_hi`` has
+36 bits. The k B inputs follow as diagonal steps, each used by one element
+only, which multiplies ``x'_m`` by ``lambda_m``. The reducer adds r instead of
+the correction. SCALE_B is an ordinary round-mode conversion from B to q.
+
+Digit split
+~~~~~~~~~~~
+
+sm_seq divides l by dnum by repeated subtraction, one step per cycle, giving
+``small = floor(l / dnum)`` and ``extra = l mod dnum``, and sets
+``alpha = small + (extra != 0)``. Digit d starts at q limb
+``d small + min(d, extra)`` and holds ``small + (d < extra)`` limbs. For
+l = 8 and dnum = 5 this gives small 1 and extra 3, digits of 2, 2, 2, 1 and 1
+limbs starting at limbs 0, 2, 4, 6 and 7, and alpha = 2.
+
+Passes and the program
+----------------------
+
+The passes are the following. Column passes read and write memory only and
+keep their tiles in slots 10 to 13.
+
+=========== ============ ====================================== ======================
+Pass        Unit         Reads                                  Writes
+=========== ============ ====================================== ======================
+LOAD        sm_dma (0)   one limb in memory                     one slot
+STORE       sm_dma (0)   one slot                               one limb in memory
+NTT, INTT   sm_ntt       one slot                               the same slot
+TENSOR      sm_mac       a0, a1, b0, b1 of one limb index       c0, c1, c2
+KEYIP       sm_mac       ext, key0, key1 per digit, acc         acc0, acc1
+FINISH      sm_mac       acc, conv, c'                          out
+LIFT        sm_bconv     l q limbs of a0, a1, b0 or b1          k B limbs
+SCALE_A     sm_bconv     l + k limbs of c0, c1 or c2            k limbs of z
+SCALE_B     sm_bconv     k limbs of z                           l limbs of c' or out
+MODUP       sm_bconv     the limbs of digit d of c2'            l + alpha limbs of ext
+PCONV       sm_bconv     alpha P limbs of acc0 or acc1          l limbs of conv
+=========== ============ ====================================== ======================
+
+The program of both opcodes is below, with j the limb index. The tensor loop
+runs over q then B, the key-switching loop over P then q.
+
+.. code-block:: text
+
+   LIFT a0, a1, b0, b1
+   for j = 0 .. l+k                                  (one step more than limbs)
+       if j < l+k:  LOAD, NTT a0, a1, b0, b1 of j, then TENSOR j
+       if j > 0:    INTT, STORE c0, c1, c2 of j-1
+   MUL:  SCALE_A, SCALE_B of c0, c1, c2 into the output, end
+   LOAD, NTT key0, key1 of index 0 for the digits of chunk 0    (hoisted)
+   SCALE_A, SCALE_B c2;  MODUP digit 0 .. dnum-1;  SCALE_A, SCALE_B c0, c1
+   for j = 0 .. l+alpha
+       if j < l+alpha:
+           for each chunk of up to two digits:
+               LOAD, NTT ext, key0, key1 of each digit        (unless loaded ahead)
+               KEYIP j for the chunk
+           if j+1 < l+alpha:  LOAD ext and keys of j+1 into the quad
+       if j > 0:
+           INTT acc0, acc1 of j-1
+           P index:  STORE acc0, acc1;  after the last P index PCONV 0, PCONV 1
+           q index:  LOAD conv0, c0';  FINISH 0;  STORE out0
+                     LOAD conv1, c1';  FINISH 1;  STORE out1
+
+Software pipelining
+~~~~~~~~~~~~~~~~~~~
+
+We skew both loops by one index. Step j issues the forward work of index j
+and the inverse work of index j - 1, so the NTT queue holds the four forward
+NTTs of j ahead of the three INTTs of j - 1, and sm_ntt runs them while TENSOR
+j - 1 is still in sm_mac. Key switching does the same with KEYIP. We load and
+transform the key limbs of the first P index before SCALE c2, so that sm_ntt
+has work while SCALE c2 and the MODUPs hold up key switching. c2 is scaled
+first because MODUP needs it. PCONV is issued right after the stores of the
+last P index, so it runs while the q indices are transformed, and each q limb
+is finished right after its inverse NTT. No column pass is left at the end of the command.
+
+KEYIP works in chunks of two digits (``KEY_CHUNK``), because three operands per
+digit and two accumulators must fit in the data slots. A chunk after the first
+sets ``acc_in``, so sm_mac also reads the partial acc0 and acc1 and adds them.
+At dnum = 3 the first chunk holds digits 0 and 1 and the second holds digit 2
+with ``acc_in``. After the last KEYIP of an index, the quad of the next index
+(ext, key0, key1 of digit 0 and ext of digit 1) is loaded at once, and the
+chunk loop of that index skips these loads.
+
+Slot plan
+~~~~~~~~~
+
+=========== ===== ======================================= =========================================
+Slots       Group Tensor loop                             Key switching
+=========== ===== ======================================= =========================================
+0, 1, 2, 3  0, 1  a0, b0, a1, b1 of an even index, then   ext, key1, key0 of the chunk's first
+                  c1 in 1, c0 in 2, c2 in 3               digit in 0, 1, 2, ext of the second in 3
+4, 5, 6, 7  2, 3  the same for an odd index               acc0, acc1 of an even index in 4, 5 and
+                                                          of an odd index in 6, 7. In the first
+                                                          chunk they first hold key0, key1 of the
+                                                          second digit
+8, 9        4     unused                                  conv and c' for FINISH, key0 and key1
+                                                          of the second digit in later chunks
+10, 11      5     column input tiles                      column input tiles
+12, 13      6     column output tiles                     column output tiles
+14, 15      7     NTT partner                             NTT partner
+=========== ===== ======================================= =========================================
+
+An NTT owns the whole group of its slot. The tensor order LOAD a0, NTT a0,
+LOAD a1, NTT a1, LOAD b0 therefore alternates between groups 0 and 1 (or 2 and
+3), so every LOAD goes to a group the running NTT does not own. The index
+parity switches the tensor quad and the accumulator pair, so that the loads and
+NTTs of index j + 1 can proceed while TENSOR, INTT and STORE of index j still
+hold the other set.
+
+Workspace limbs follow Workspace in ``interface.rst``. At command start sm_seq
+computes the first limb of every region (``reg_ten`` to ``reg_conv``) from l, k,
+dnum and alpha, and every pass names its memory operands as a base (a, b, key,
+out or workspace), a first limb and a limb count.
+
 Unit contracts
 --------------
 
@@ -56,9 +302,10 @@ command can finish during the next one.
 A limb pass is done when its last scratchpad write has been accepted. A column
 pass is done when every output write has its write response. sm_ntt, sm_mac and
 sm_bconv raise ``pass_done`` one cycle after that point and never while
-``abort`` is high. sm_ntt accepts its next pass during the last stage of the
-running one, so that the next pass's seeds are ready when it starts. The other
-units take one pass at a time.
+``abort`` is high. sm_ntt accepts its next pass as soon as its seed engine has
+prepared the last stage of the running one, early in the second-to-last stage,
+so that the next pass's seeds are ready when it starts. The other units take
+one pass at a time.
 
 MAC passes name their slots in eight nibbles of ``pass_slots`` (nibble i is
 bits ``4i + 3`` to ``4i``). Outputs may share a slot with an input, because
@@ -97,7 +344,7 @@ order per port. A write is seen by every request accepted in a later cycle.
 +------+--------------------------------------+
 | 6    | sm_bconv tile reads                  |
 +------+--------------------------------------+
-| 7    | sm_scale tile writes (in sm_bconv)   |
+| 7    | sm_bconv tile writes (sm_bconv_wr)   |
 +------+--------------------------------------+
 
 The arbiter grants at most one port per bank and cycle, round robin among the
@@ -151,10 +398,10 @@ command before it reports done. While ``abort`` is high sm_dma accepts no
 transfer, drops transfers whose bursts are not yet issued, lets issued bursts
 finish (issued write addresses still get all their data beats) and raises
 ``idle`` when nothing is outstanding. A transfer cut short by the abort never
-completes, so a unit must not wait for its completion during an abort. The W
-beats of a burst are sent only after its address has been accepted, so the
-memory must accept AW without waiting for W. The descriptor and record port is not
-affected by ``abort``.
+completes, so a unit must not wait for its completion during an abort. Once an
+error is captured, sm_dma issues no new transfer burst until ``err_clear``,
+because the output region must see no write after the error. The descriptor
+and record port is not affected by ``abort`` or by a captured error.
 
 Column passes
 ~~~~~~~~~~~~~
@@ -180,3 +427,630 @@ reports the status. sm_cmd pulses ``dma_err_clear`` when it starts a descriptor
 fetch, and copies the captured error into the record. The prime table ports
 return an entry one cycle after its index. The constant RAM port returns a word
 two cycles after the request.
+
+Scratchpad (sm_spad)
+--------------------
+
+The scratchpad holds 32 banks of 256-bit words, ``2^LOGN_MAX / 16`` rows deep
+(1,024 at the default), behind ``sm_ram_sp``. Group g is banks
+``4g`` to ``4g + 3``. Each bank has its own round-robin arbiter over the eight
+client ports, whose pointer moves past the last port granted. The grant is
+combinational, and a port's ``ready`` is the OR of its grants over all banks.
+A request to a group owned by sm_ntt is masked before arbitration, and the NTT
+lanes write the bank input registers directly, without arbitration.
+
+===== ============================================================
+Cycle Client read accepted at t
+===== ============================================================
+t     Arbitration and grant, ``ready`` high
+t + 1 Bank input register (enable, write, row, data), RAM access
+t + 2 RAM data out
+t + 3 Output register, ``c_rd_valid``
+===== ============================================================
+
+For example, word 1234 of slot 5 sits in group 2. The 2-bit digits of 1234 are
+2, 0, 1, 3, 0 and 1 from the bottom, whose XOR is 1, so the word is in bank 1 of
+the group (bank 9 overall) at row ``{1, 1234 >> 2}``, which is row 820 at
+``LOGN_MAX`` = 14.
+
+The four words of an NTT stage follow the same rule. Stage 4 of a forward
+transform at N = 2^14 has 16 groups of butterflies with ``t = 512``
+coefficients, which is 64 words. In its second read cycle the four lanes read
+these words of the source slot:
+
+==== ==== ============ ==== ==== ==================================
+Lane Word 2-bit digits Bank Row  Butterfly input
+==== ==== ============ ==== ==== ==================================
+0    1    1            1    0    upper, pair 1
+1    65   1, 0, 0, 1   0    16   lower, pair 1 (``w + t/8``)
+2    33   1, 0, 2      3    8    upper, pair 2 (``w + t/16``)
+3    97   1, 0, 2, 1   2    24   lower, pair 2
+==== ==== ============ ==== ==== ==================================
+
+The words differ in bits 6 and 5, which have different parity, so they fall in
+four banks. All 16 butterflies of the cycle share the twiddle of group 0,
+``psi^brv(16)``. Ten cycles later the results go to the same word indices in
+group 7, in the same banks.
+
+NTT (sm_ntt)
+------------
+
+sm_ntt transforms one slot in place. Its 16 butterflies work on four words per
+cycle, one per lane. A transfer reads every word of the limb once from one
+group and writes it to the other, and the pass alternates between the slot's
+group and group 7, so that every bank does only reads or only writes within a
+transfer. The control in ``sm_ntt`` decodes each transfer with ``sm_ntt_geom``,
+generates addresses with ``sm_ntt_addr``, and drives the butterfly array of
+``sm_ntt_datapath`` with twiddles from ``sm_ntt_twiddle``, whose seeds
+``sm_ntt_seed`` computes one stage ahead.
+
+Transfers
+~~~~~~~~~
+
+At even log2 N the pass has log2 N transfers, one per stage. Even transfers
+read the slot's own group and odd ones read group 7, so after an even number of
+transfers the result is back in the source slot. At odd log2 N the two in-word
+stages with t = 2 and t = 1 are fused into one transfer, which gives
+log2 N - 1 transfers. The forward pass runs the fused pair last and the inverse
+pass first.
+
+Stages with ``t >= 8`` coefficients are pair stages. A butterfly combines the
+same coefficient of words w and ``w + t/8``. Lanes 0 and 1 take one word pair
+and lanes 2 and 3 a second pair, either in the same group at distance
+``t/16`` words, or, when ``t = 8``, in the next group. Stages with t = 4, 2 and 1
+are in-word stages, where each lane reads one word and its four butterflies
+work inside it. Groups of butterflies are visited in bit-reversed order. In a
+pair stage the group field of the word index is the bit-reversed high part of
+the read counter, and in an in-word stage the four lanes read the words
+``brv(4c + lane)`` of cycle c. A fused transfer reads on every other cycle.
+
+Butterfly and latency
+~~~~~~~~~~~~~~~~~~~~~
+
+``sm_ntt_butterfly`` has one Barrett multiplier and takes five cycles in both
+directions. Cooley-Tukey multiplies the lower input first (four cycles) and then
+forms ``U + V`` and ``U - V`` (one cycle). Gentleman-Sande forms the sum and
+difference first (one cycle) and then multiplies the difference (four cycles),
+while the sum waits in a four-cycle delay line. The read-to-write latency of a
+lane is 10 cycles:
+
+======== ===================================================================
+Cycles   Step
+======== ===================================================================
+0        Read request (``spad_rd_en``)
+1 to 3   Scratchpad, data at the lane at 3
+4        Input register, operand routing by stage
+5 to 9   Butterfly
+10       Write register, routing back into words, write request
+======== ===================================================================
+
+Pair stages of the 4-butterfly build take the two words of a pair in
+consecutive cycles and write 12 cycles after the read. A fused transfer sends
+every word through the butterflies twice. The first-stage results come back to
+the inputs five cycles later, in the cycles left free by the half-rate reads,
+and are written 15 cycles after the read.
+
+A stage starts its first read only after the last write of the previous stage,
+because it reads what that stage wrote. The control counts cycles since the
+last read and starts the next stage when its first read will fall one cycle
+after that last write. Consecutive stages are therefore separated by a bubble
+equal to the latency, 10 cycles after a normal transfer and 15 after a fused
+one. At N = 2^14 a stage is 512 read cycles, so the bubble costs 2 %.
+
+Twiddle generation
+~~~~~~~~~~~~~~~~~~
+
+We visit the groups of a stage in bit-reversed order because their twiddles
+then form a geometric sequence. For forward stage s (``m = 2^s``) the group visited k-th is
+``i = brv_s(k)``, and its twiddle is
+
+.. code-block:: text
+
+   psi^brv(m + i) = psi^(N / 2m) * (psi^(N / m))^k = A r^k
+
+with ``A = T[log2 N - 1 - s]`` and ``r = T[log2 N - s]``, where
+``T[i] = root^(2^i)``. The inverse is the same with psi^-1. Each butterfly has
+its own generator multiplier in ``sm_ntt_twiddle``, so its twiddle costs one
+multiply per cycle and no table.
+
+A chain through a four-stage multiplier produces a value every four cycles, so
+each multiplier runs four interleaved chains, one per pipeline slot, with
+``T(c) = T(c - 4) F``. A stage starts with eight warm-up cycles. In the first
+four the multiplier turns the seed A into ``A, A x1, A, A x1``, and in the next
+four into ``A, A x1, A x2, A x1 x2``. With ``rho`` the ratio per read cycle, a
+group that changes every cycle uses ``x1 = rho``, ``x2 = rho^2`` and
+``F = rho^4``. A group that lasts two cycles uses ``x1 = 1``, ``x2 = rho`` and
+``F = rho^2``, one that lasts four cycles uses ``F = rho``, and a longer group
+multiplies by F only in the cycles where ``count & gate_mask`` is zero and by 1
+otherwise. In pair stages rho is r. In in-word stages the four lanes cover four
+consecutive groups, so rho is ``r^4``, lane q starts from ``A r^q``, and the
+butterflies inside a word that belong to later groups of the word multiply
+their seed by ``T[log2 N - 1]``, ``T[log2 N - 2]`` or their product. In a fused
+transfer the even slots run the chains of the first stage and the odd slots
+those of the second, which are needed five cycles later and hold their values
+for one extra round.
+
+Seed engine
+~~~~~~~~~~~
+
+``sm_ntt_seed`` has one Barrett multiplier of its own, a register file of 23
+words and a pending bit per register that holds an operation back until its
+operands are written. When a pass is accepted it squares the root into the
+table ``T[0]`` to ``T[log2 N - 1]``. The squarings depend on each other and
+take six cycles each, so a pass that finds sm_ntt idle starts its first stage
+about 80 cycles after acceptance at log2 N = 12. For every stage it then runs a
+program of up to 30 operations that computes the powers ``r^2`` to ``r^16``,
+the lane offsets, the 16 chain bases and the step values ``x1``, ``x2`` and F.
+A fused transfer runs the program twice, into two banks of bases. The engine
+holds one stage of seeds, which the control releases in the last warm-up cycle
+of the stage that uses them, and then computes the next stage's while that
+stage runs.
+
+The first forward stage and the last inverse stage have a single group and use
+a constant twiddle instead of the generator. The inverse folds ``N^-1`` into
+that last stage. Its constant is ``T[log2 N - 1] N^-1``, which scales the
+difference, and the generator multipliers, idle otherwise, multiply the sums by
+``N^-1`` in four cycles, in step with the butterfly's delay line. No separate
+scaling pass is needed.
+
+Pass overlap and ownership
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The seed engine returns to idle once it has prepared the last stage of the
+running pass, early in the second-to-last stage, and then accepts the next
+pass. Its root table and first seeds are ready before the last stage ends, so
+the next pass follows with the ordinary bubble. ``spad_own`` is held by a count
+of open passes, raised at the first read of a pass and lowered after its last
+write. The first read of the next pass comes one cycle after the last write of
+the running one, so ownership continues while ``spad_slot`` changes to the new
+slot.
+
+sm_ntt raises ``pass_done`` one cycle after the last write. On ``abort`` it
+clears the stage control, the write pipeline and the seed engine at once, and
+raises ``idle`` when the reads still in the scratchpad have returned.
+
+A pass of 16 butterflies therefore takes ``log2 N (N/32 + 10)`` cycles at even
+log2 N, 14 x 522 at N = 2^14. The sm_ntt unit bench (``make test-unit``)
+reports back-to-back passes of 7,308 cycles at N = 2^14 (1.020 times
+``N/2 log2 N / 16``), 3,452 at 2^13 (1.037) and 1,656 at 2^12 (1.078), in both
+directions.
+
+Multiply-accumulate (sm_mac)
+----------------------------
+
+sm_mac runs one TENSOR, KEYIP or FINISH pass at a time on scratchpad ports 2
+to 5. Each port has its own ``sm_mac_port``, which walks a read sequence over
+the words of the pass and takes the writes that ``sm_mac_core`` hands back.
+The core pops one word from each port that the current step needs, computes
+and produces up to three result words. The pass is done when the count of
+accepted writes reaches its total (3, 2 or 1 per word).
+
+========= ================================ ================================
+Port      Reads per word                   Writes per word
+========= ================================ ================================
+TENSOR    a0, a1, b0, b1 on ports 0 to 3   c0, c1, c2 on ports 0, 1, 2
+KEYIP     ext, key0, key1 on ports 0 to 2  acc0, acc1 on port 3, or with
+          (digit 0, then digit 1), acc0    ``acc_in`` on ports 0, 1 for even
+          and acc1 on port 3 with          words and 2, 3 for odd words
+          ``acc_in``
+FINISH    acc, conv, c' on ports 0 to 2    out on port 3
+========= ================================ ================================
+
+A port holds its request in a register until it is granted and gives writes
+priority over reads. Returning data goes into an eight-word queue, and a read
+is issued only while the queue has room for it and for every read in flight,
+so the ports run ahead of the core independently and absorb bank conflicts.
+The writes of an acc_in KEYIP alternate between port pairs so that port 3,
+which also reads the old accumulators, is not the bottleneck. A TENSOR word and
+a two-digit KEYIP word each cost two cycles on the busiest port, and a FINISH
+word one.
+
+Core pipeline
+~~~~~~~~~~~~~
+
+====== ======================================================================
+Stage  Content
+====== ======================================================================
+0      Pop the operands of one step, once per phase
+1      TENSOR pre-adds ``a0 + a1`` and ``b0 + b1``, FINISH ``acc + H``,
+       KEYIP raw products ``ext key0`` and ``ext key1`` (two groups of eight
+       32x32 multipliers)
+2      FINISH subtracts conv, KEYIP adds the products into the two 64-bit
+       sums (the first step of a word starts them afresh)
+3      KEYIP fold of the sums, selection of the multiplier operands
+4 to 7 Three groups of eight ``sm_modmul`` lanes
+8      Collection of the products of a word by tag
+9      TENSOR ``x - c0``, FINISH ``+ c'``, KEYIP ``+ lo'``
+10     TENSOR ``c1 = x - c0 - c2``, into the output buffer
+====== ======================================================================
+
+TENSOR computes three products per coefficient, ``c0 = a0 b0``,
+``c2 = a1 b1`` and ``x = (a0 + a1)(b0 + b1)``, and ``c1 = x - c0 - c2``. FINISH
+computes ``c' + (acc + H - conv) P_INV``. KEYIP steps through the digits of the
+chunk, one step per digit, and sends the folded sums through the multipliers
+once per word. Smaller builds share fewer groups in phases. With
+``BUTTERFLIES`` = 8 there are two groups and TENSOR takes two phases per word,
+and with 4 there is one group with three phases and one raw group that KEYIP
+uses in two phases. A single enable advances every stage. It drops
+only when a finished word meets an output buffer that still holds writes the
+port queues cannot take.
+
+On ``abort`` the ports stop issuing, a held request waits for its grant, and
+the reads in flight return. Then the queues and the core are reset together and
+``idle`` rises.
+
+Base converter (sm_bconv and sm_scale)
+--------------------------------------
+
+sm_bconv runs one column pass at a time. It reads its constants, then streams
+32 tiles through a pipeline of five parts: ``sm_bconv_feed`` reads tile words
+on port 6, ``sm_bconv_in`` multiplies by ``pre_j`` and forms the estimate,
+``sm_bconv_array`` multiplies and accumulates in one processing element per
+output prime, ``sm_scale`` applies the correction and reduces, and
+``sm_bconv_wr`` assembles output words and writes them on port 7. With
+``BUTTERFLIES/4`` lanes (four at the default), four coefficients of one input
+limb enter per cycle.
+
+Pass set-up
+~~~~~~~~~~~
+
+================= ==============================================================
+State             Action
+================= ==============================================================
+``ST_DIR``        Read directory word ``kind`` or ``4 + digit``
+``ST_HDR``        Read block words 0 to 15 with n, n' and the prime-table entries
+``ST_TBL``        Read p, mu and HALF_P of every input, then every output, on
+                  prime-table port B
+``ST_CONST``      Read words 16 onward, ``pre_j`` and ``F_j`` into
+                  ``sm_bconv_in``, ``C_m`` into ``sm_scale`` as ``y - C_m``,
+                  ``M_jm`` into element m (for SCALE_A ``lambda_m`` as constant
+                  n of element m)
+``ST_CONST_WAIT`` Wait for the last constant to land
+``ST_RUN``        Stream the tiles until all 32 are stored
+================= ==============================================================
+
+Tile loads start in ``ST_TBL``, so the first tiles arrive while the constants
+load. A block of n inputs and n' outputs takes ``16 + 4n + n'(n + 1)`` reads at
+one per cycle.
+
+Tiles and double buffering
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tile T uses input slot ``10 + T % 2`` and output slot ``12 + T % 2``. sm_bconv
+issues one transfer per tile and limb on DMA port 1, stores before loads, and
+loads at most two tiles ahead of the last tile fully read by the feed. It
+counts read completions per input buffer and write completions per output
+buffer, by the buffer bit of the tag. Tile T is converted once all its input
+limbs have arrived and its output buffer is free, which means every store of
+tile T - 2 has its write response. When the writer has put the last word of a
+tile into the scratchpad, the stores of its n' limbs are queued. The pass is
+done after the stores of all 32 tiles have completed.
+
+Feed and input stage
+~~~~~~~~~~~~~~~~~~~~
+
+A group is ``BUTTERFLIES/4`` coefficients of every input limb. The feed reads
+one word per input limb and cycle, and the input stage keeps the slice of the
+group, so each word is read once per slice. SCALE_A has ``l + k`` steps per
+group, the others n.
+
+========== ==================================================================
+Stage      ``sm_bconv_in``
+========== ==================================================================
+I0         Slice select, prime constants of the step
+I1         ``u = x + HALF_P`` mod p for PCONV
+M1 to M4   ``y = u pre_j`` in ``sm_modmul`` (SCALE_A passes u in the tag)
+Y          y on the bus to the elements
+E1 to E4   The 96-bit term of the estimate (see Overflow estimate)
+S          Accumulate S, and push v into a four-entry FIFO at the group end
+========== ==================================================================
+
+Processing elements
+~~~~~~~~~~~~~~~~~~~
+
+The array has ``2 L_MAX + 1`` elements (17), each with ``2 L_MAX`` constants
+and one multiplier per lane. The bus is registered twice on its way to the
+elements, which balances it against the estimate path. An element selects its
+constant, multiplies in the next stage (62-bit product, registered), and
+accumulates in the stage after. At the end of a group every element loads its
+sum into a result chain that shifts two elements per cycle towards sm_scale,
+so outputs ``2k`` and ``2k + 1`` leave together and the chain drains in
+``ceil(n'/2)`` cycles. When n' is large against the step count (``ceil(n'/2)``
+above the steps), the feed leaves a gap between groups so that the chain can
+drain.
+
+sm_scale takes each pair with the estimate of its group, fetches the
+constants of both outputs (one cycle), and runs two ``sm_scale_red`` reducers
+of five stages. ``sm_bconv_wr`` keeps the slices that do not end a word per
+output, pushes completed words of outputs 2k and 2k + 1 together into a
+16-entry FIFO, and writes them one at a time to word ``(m N/256) + w`` of the
+output tile slot. The feed only starts a group that completes words when the
+FIFO has ``ceil(n'/2)`` free entries.
+
+A conversion therefore takes about ``N/4 max(steps, ceil(n'/2))`` cycles at
+four lanes, for example 32,768 cycles for the LIFT of one polynomial at
+N = 2^14 and l = 8.
+
+On ``abort`` every stage is cleared at once, the tile request and the writer
+FIFO are dropped, and ``idle`` rises when the reads in flight on port 6 have
+returned.
+
+DMA (sm_dma)
+------------
+
+sm_dma has a read engine and a write engine with the same front end. Each
+engine has a two-entry transfer queue per port (``sm_dma_gen``), so a port is
+ready when the queue of the offered direction has room, and a store is never
+held up behind loads. The splitter at the head of each queue cuts the transfer
+into INCR bursts of ``min(16, beats left, beats to the next 4 KiB page)``. It
+computes the next length in the cycle after a load or a take, so a port offers
+a burst at most every other cycle, which is far more than a 16-beat burst
+needs. For example, a 20-word transfer that starts 256 bytes before a page
+boundary becomes bursts of 8 and 12 beats, while a LOAD at N = 2^12 becomes 32
+bursts of 16 beats.
+
+Issue, IDs and contexts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The bursts of port 0, port 1 and sm_cmd (descriptor fetch or record write)
+meet at one issue point with a three-way round robin. A burst is issued when an
+ID is free and the address queue (two entries) has room, a write burst also
+needs room in the job queue (four entries), and the first burst of a transfer
+needs a free transfer-table entry. It takes the lowest free ID of the 32-ID pool,
+so at most 32 bursts are in flight per direction. The ID indexes a context that
+says where the burst's data goes.
+
+======= ====================================================================
+Engine  Context per ID
+======= ====================================================================
+Read    descriptor or transfer, slot, next word index, half-word flag
+        (128-bit bus), transfer-table entry, burst address
+Write   record or transfer, transfer-table entry, burst address
+======= ====================================================================
+
+A read ID is freed when its last beat is captured and a write ID when its
+response is captured. A new burst never takes the ID of a beat still being
+looked up, because the ID only becomes free in the following cycle.
+
+Read path
+~~~~~~~~~
+
+``rready`` is registered and follows a credit count of the eight-word queue in
+front of scratchpad port 0. Every accepted beat holds a credit until it is
+known not to need a queue word (descriptor beats and low halves) or its word
+has left the queue. A beat is captured in stage R0, looked up in its context
+in R1, where the word index advances and the error response is reported, and
+assembled in R2. Transfer words go into the queue with their slot, word and
+table entry, and descriptor words go to sm_cmd. The burst retires when its
+last word is accepted by the scratchpad.
+
+Write path
+~~~~~~~~~~
+
+A write burst places its address on the AW queue and its word list on the job
+queue in the same cycle. The job queue drives reads on scratchpad port 1 one
+word per cycle, a record taking its word from a register instead, and the words
+fill an eight-word W queue in job order. A word takes a W-queue credit when its
+read is requested, so returning data always finds room. Beats leave in AW
+order. The first beat of a burst may leave as soon as its address is queued,
+before the address handshake, because AXI does not let WVALID wait for AWREADY.
+Responses come back in any order, are captured in one stage, and retire their
+burst by ID.
+
+128-bit packing
+~~~~~~~~~~~~~~~
+
+On a 128-bit bus a word is two beats, low half first, so transfers count twice
+their words in beats. The read engine toggles a half flag per beat in the ID's
+context and keeps the low half in a 32 x 128 RAM indexed by ID until the high
+half of the same ID arrives, which also works when bursts interleave. The write
+engine sends the low then the high half of each W-queue word and pops the word
+after the high beat. A descriptor is four beats and a record two.
+
+Transfer table and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each engine has a 32-entry transfer table (``sm_dma_xtab``). The first burst of
+a transfer opens the lowest free entry with the port and tag. The entry counts
+bursts issued but not retired, and marks when the last burst has been issued.
+A transfer completes when its last outstanding burst retires after its last
+burst was issued, with a pulse of ``x_rd_done`` or ``x_wr_done`` and the tag on
+the port's lines, and the entry closes when the count is zero. Read bursts
+retire when their last word is accepted by the scratchpad and write bursts on
+their response.
+
+The first error response since ``err_clear`` is captured with the burst address
+from the context, read before write in the same cycle. On ``abort`` the
+transfer queues drain without issuing, and a transfer whose first burst has
+gone out is marked dropped, so its entry closes without a completion once the
+issued bursts have retired.
+
+Sequencer (sm_seq)
+------------------
+
+sm_seq takes one command at a time. Its state machine latches the command and
+the parameter set, checks it (Parameter-set validation in ``interface.rst``),
+splits the digits, lays out the workspace and runs the program.
+
+============= ===============================================================
+State         Action
+============= ===============================================================
+``S_LATCH``   Latch CFG, T, BASES and CONSTS of the set and ``WS_BASE``
+``S_CHECK``   Field and alignment checks, BAD_PARAM to ``S_CPL``
+``S_DIVIDE``  Digit split by repeated subtraction
+``S_CHECK_P`` P run and directory end, BAD_PARAM to ``S_CPL``
+``S_LAYOUT``  Region starts of the workspace
+``S_START``   Clear the scoreboard and ready bits, restart the expander
+``S_RUN``     Expand and issue until the program ends, the queues are empty
+              and no pass, LOAD or STORE is in flight
+``S_SETTLE``  Three cycles for an error still on its way to ``err_valid``,
+              then DONE to ``S_CPL``
+``S_ABORT``   ``abort`` high until every unit and sm_dma are idle
+``S_FLUSH``   Flush queues, scoreboard and ready bits, AXI_ERROR to ``S_CPL``
+``S_CPL``     Offer the status to sm_cmd
+============= ===============================================================
+
+Expander
+~~~~~~~~
+
+``sm_seq_expand`` walks the 85-word ROM of ``sm_seq_rom``. A 26-bit
+micro-instruction has a control kind (3 bits), a condition (4), a pass template
+(5), an argument (2), a loop counter (2), a loop bound (3) and a target (7).
+
+======== ====================================================================
+Kind     Action
+======== ====================================================================
+PASS     Issue the template when its condition holds, otherwise skip it
+SKIP     Jump to the target unless the condition holds
+LOOP     Clear a counter (index, chunk, digit or poly)
+NEXT     Increment the counter and jump back to the target while below the
+         bound (``l + k + 1``, ``l + alpha + 1``, dnum, chunks, digits of
+         the chunk)
+END      Stop
+======== ====================================================================
+
+The 19 templates name the pass and its operands relative to the loop counters.
+Lagging templates (INTT, STORE, FINISH and their loads) use index j - 1 and
+the look-ahead loads j + 1. Control words take one cycle each and never wait. A
+pass goes through three registered stages: capture of the template and
+counters, decode into unit, slots, prime entry, slot masks and limb references
+(``sm_seq_decode``), and address generation, where the limb index becomes
+``base + limb 4N``.
+
+Queues and issue
+~~~~~~~~~~~~~~~~
+
+``sm_seq_issue`` appends each pass to the queue of its unit: NTT (8 entries),
+MAC (4), LOAD (8), STORE (8) and column (4). Each queue is a FIFO in program
+order with a head register (``sm_seq_queue``). The head's dependency test is
+registered and kept until the unit takes the pass, which is safe because the
+counts it looks at only move towards completion. NTT and MAC heads read their
+p, mu, root (psi or psi^-1 by direction), N^-1, HALF_P and P_INV through
+prime-table port A when they load, the NTT head first. LOAD and STORE share DMA
+port 0 with a round robin that holds its choice until the transfer is accepted.
+They move whole limbs from word 0 and tag the transfer with
+``{store, 000, slot}``.
+
+Passes in flight are kept in three four-entry FIFOs (NTT, MAC, column) and
+retire in order on ``pass_done``. LOAD and STORE keep a busy bit per slot and
+retire by the slot in the completion tag.
+
+Scoreboard
+~~~~~~~~~~
+
+``sm_seq_sb`` keeps four 6-bit counters per data slot (0 to 9): writers
+appended, readers appended, writers completed and readers completed. NTT, LOAD
+and the MAC outputs are writers, STORE and the MAC inputs readers, and a slot
+that a MAC pass both reads and writes counts as written. A pass copies the
+appended counts of its slots when it is appended, before counting itself. A
+reader may start when the completed writers equal its copy, and a writer when
+both completed counts equal its copies. Writers of a slot complete in order and
+no reader can complete past a later writer, so equality is the whole test and
+the counters may wrap.
+
+For example, TENSOR of index 0 copies a writer count of 2 for slot 0 (LOAD and
+NTT of a0) and waits until both have completed. INTT c0 of index 0 copies a
+writer count of 3 for slot 2 (LOAD a1, NTT a1 and TENSOR), so it waits for
+TENSOR to finish.
+
+Workspace ready bits
+~~~~~~~~~~~~~~~~~~~~
+
+``sm_seq_ready`` holds a ready bit per workspace limb (256), cleared at command
+start. A STORE to the workspace sets the bit of its limb when its write
+completes, and a column pass sets its whole output range when it is done, which
+is after every write response. A LOAD from the workspace waits for the bit of
+its limb, and a column pass for all bits of its input range. Because every
+workspace limb is written once per command, no pass needs to wait before
+writing one.
+
+Command front end (sm_cmd)
+--------------------------
+
+The AXI4-Lite slave handles one write and one read at a time. A write is taken
+when both AW and W are valid, decoded in the next cycle (refused with SLVERR for
+a table write while locked) and answered. A constant RAM access goes through an
+extra state that waits for a cycle when sm_bconv does not use the RAM port, and
+a read returns the RAM word one cycle after the access. Control registers and
+tables change in the cycle after the write response handshake.
+
+``sm_cmd_tables`` keeps the eight parameter sets and the prime table in flops,
+with one array per prime field, and the constant RAM in an ``sm_ram_sp`` of
+8,192 x 32. Table port A (sm_seq) returns p, mu, psi, psi^-1, N^-1, P_INV and
+HALF_P, and port B (sm_bconv) p, mu and HALF_P, both registered one cycle after
+the entry. The constant RAM registers the sm_bconv request before the macro,
+which gives the two-cycle latency, and gives that port priority over the host.
+
+``sm_cmd_ring`` runs the rings with the state machine below. A command
+passes through every state from ``S_CLEAR`` to ``S_WRITE_WAIT`` in order, and a
+failed descriptor fetch jumps from ``S_FETCH_WAIT`` to ``S_ROOM``.
+
+================ ==============================================================
+State            Action
+================ ==============================================================
+``S_IDLE``       Wait for ENABLE, no halt or fatal state, and a pending entry
+``S_CLEAR``      Pulse ``dma_err_clear`` and clear the cycle count
+``S_FETCH``      Request the descriptor at ``CMD_BASE + 64 CMD_HEAD``
+``S_FETCH_WAIT`` Capture the two descriptor words, or AXI_ERROR with tag zero
+``S_CMD``        Offer the command to sm_seq
+``S_EXEC``       Wait for the status
+``S_ROOM``       Wait for completion-ring room and freeze the record fields
+``S_WRITE``      Request the record write at ``CPL_BASE + 32 CPL_TAIL``
+``S_WRITE_WAIT`` Wait for the response
+``S_FATAL``      Wait for ``FATAL_CLEAR``, then go back to ``S_ROOM``
+================ ==============================================================
+
+The cycle count is zero in the first ``S_FETCH`` cycle and saturates. When
+room is found, the record takes the value it has in the first ``S_WRITE``
+cycle, which is the ``CYCLES`` field of Completion ring and record in
+``interface.rst``. The error
+fields are taken from sm_dma at the same time when the status is AXI_ERROR. An
+OKAY record response advances ``CMD_HEAD`` and ``CPL_TAIL`` and sets RECORD,
+and a status other than DONE also sets ``HALTED`` and HALT. An error response
+sets ``FATAL`` and leaves the indices, and after ``FATAL_CLEAR`` the frozen
+record, ``CYCLES`` included, is written to the same slot again. ``ACTIVE`` is
+high while an entry is pending or the state is not ``S_IDLE``.
+
+Aborting a command
+------------------
+
+An AXI error ends a command through the following sequence.
+
+#. sm_dma captures the first SLVERR or DECERR and raises ``err_valid`` one
+   cycle after the response stage saw it.
+#. In ``S_RUN`` or ``S_SETTLE`` sm_seq sees the flag and enters ``S_ABORT``,
+   which raises ``abort``. The queues stop offering passes, the expander halts,
+   and completions are no longer counted.
+#. sm_dma closes both transfer ports, drains its transfer queues and marks the
+   opened transfers dropped. Issued read bursts run to their last beat, and
+   issued write bursts send all their data and wait for their responses.
+#. sm_ntt, sm_mac and sm_bconv drop their passes as described in their
+   sections and raise ``idle`` once their scratchpad requests have returned.
+#. After two cycles, which lets the idle flags follow the abort, sm_seq waits
+   until every unit and sm_dma are idle, lowers ``abort`` and enters
+   ``S_FLUSH``, which empties the queues and in-flight lists and clears the
+   scoreboard and the ready bits.
+#. sm_seq reports AXI_ERROR, and sm_cmd writes the record with the captured
+   error and halts the ring.
+
+Since every unit has come to rest before the scoreboard is cleared, no
+completion of the failed command can be counted for the next one.
+
+Measured performance
+--------------------
+
+================================== ===============================================
+Figure                             Value
+================================== ===============================================
+MUL_RELIN, N = 2^14, l = 8,        1,894,691 cycles against a butterfly bound of
+dnum = 2, 300-cycle reads, 10 %    1,591,296, ratio 1.19 (target 1.3)
+ready deassertion (``make util``)
+sm_ntt idle in that command        272,315 cycles
+sm_ntt pass, back to back          7,308 cycles at 2^14, 3,452 at 2^13, 1,656 at
+(``make test-unit``)               2^12
+================================== ===============================================
+
+The busy time of sm_ntt in the utilization run, 1,622,376 cycles, is exactly
+222 passes of 7,308 cycles (126 for the tensor loop and 96 for key
+switching), so the stage bubbles cost 31,080 cycles over the bound and the
+remaining gap is the time sm_ntt waits for work.
