@@ -823,7 +823,7 @@ module sm_bconv #(
   );
 
   assign pass_ready = rst_n && (state_reg == ST_IDLE) && !abort;
-  assign pass_done  = pass_done_reg;
+  assign pass_done  = pass_done_reg && !abort;
   assign idle       = (state_reg == ST_IDLE) && !feed_busy;
 
   assign crd_valid  = crd_valid_reg;

@@ -148,6 +148,9 @@ module sm_dma #(
   wire [   1:0] wr_err_resp;
   wire          wr_idle;
 
+  // captured error, which also holds the write engine
+  reg           err_valid_reg;
+
   sm_dma_rd #(
       .AXI_DATA_W(AXI_DATA_W),
       .AXI_ADDR_W(AXI_ADDR_W),
@@ -218,6 +221,7 @@ module sm_dma #(
       .clk            (clk),
       .rst_n          (rst_n),
       .cancel         (abort),
+      .hold           (err_valid_reg),
       .open           (open_reg),
       .x_push         (wr_push),
       .x_room         (wr_room),
@@ -261,7 +265,6 @@ module sm_dma #(
 
   // first error since the last clear
   // A read and a write error in the same cycle keep the read one.
-  reg           err_valid_reg;
   reg  [AW-1:0] err_addr_reg;
   reg  [   1:0] err_resp_reg;
   reg           err_write_reg;

@@ -110,13 +110,13 @@ module sm_dma_chk #(
                !m_axi_bready && (x_ready == 2'b00) && !d_rd_ready && !d_wr_ready &&
                !spin_req_valid && !spout_req_valid);
 
-  // requests from the other units: held until taken, whole words, at least
-  // one word per transfer
+  // requests from the other units: held until taken or withdrawn by an
+  // abort, whole words, at least one word per transfer
   genvar p;
   generate
     for (p = 0; p < 2; p = p + 1) begin : g_port
       a_x_hold :
-      assert property (x_valid[p] && !x_ready[p] |=> x_valid[p]);
+      assert property (x_valid[p] && !x_ready[p] |=> x_valid[p] || abort);
       a_x_shape :
       assert property (x_valid[p] |->
         x_addr_low[p*5+:5] == 5'd0 && x_words[p*XLEN_W+:XLEN_W] != '0);
@@ -179,7 +179,7 @@ module sm_dma_chk #(
   a_b_id_busy :
   assert property (m_axi_bvalid && m_axi_bready |-> wr_ids_busy[m_axi_bid]);
 
-  // W beats follow an accepted AW
+  // W beats belong to a burst whose address is queued or sent
   a_w_after_aw :
   assert property (m_axi_wvalid |-> w_mid || (aw_ahead != '0));
 

@@ -21,6 +21,7 @@ module sm_dma_wr #(
     input clk,
     input rst_n,
     input cancel,
+    input hold,
     input open,
 
     // write transfers of ports 0 and 1
@@ -176,7 +177,9 @@ module sm_dma_wr #(
   wire [         2:0] src_req;
   wire [         2:0] src_grant;
 
-  wire [         1:0] gen_ok = gen_valid & {2{!cancel}} & ~(gen_open &{2{!tab_avail}});
+  // no new transfer burst once an error is captured: sm_seq aborts a few
+  // cycles later, and the output region must see no write after the error
+  wire [         1:0] gen_ok = gen_valid & {2{!cancel && !hold}} & ~(gen_open &{2{!tab_avail}});
   wire                issue_ok = pool_avail && aw_room && job_room;
 
   assign src_req = {rec_pend_reg, gen_ok} & {3{issue_ok}};
@@ -437,7 +440,6 @@ module sm_dma_wr #(
   reg                w_mid_reg;
   reg  [AHEAD_W-1:0] ahead_reg;
   wire               beat_high;
-  wire               aw_accept = m_axi_awvalid && m_axi_awready;
   wire               w_accept = m_axi_wvalid && m_axi_wready;
 
   generate
@@ -460,7 +462,8 @@ module sm_dma_wr #(
     end
   endgenerate
 
-  // the first beat of a burst waits for its address to be accepted
+  // A burst's data may go out once its address is queued, before AWREADY,
+  // because AXI forbids making WVALID wait for the address handshake.
   assign m_axi_wvalid = wq_valid && (w_mid_reg || (ahead_reg != {AHEAD_W{1'b0}}));
   assign m_axi_wlast  = wq_last && beat_high;
   assign wq_pop       = w_accept && beat_high;
@@ -473,7 +476,7 @@ module sm_dma_wr #(
       if (w_accept) begin
         w_mid_reg <= !m_axi_wlast;
       end
-      ahead_reg <= ahead_reg + {{(AHEAD_W - 1) {1'b0}}, aw_accept} -
+      ahead_reg <= ahead_reg + {{(AHEAD_W - 1) {1'b0}}, take} -
                    {{(AHEAD_W - 1) {1'b0}}, w_accept && !w_mid_reg};
     end
   end

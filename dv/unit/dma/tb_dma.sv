@@ -649,9 +649,15 @@ module tb_dma;
     end
   end
 
+  // set while the error phase clears captured errors under traffic
+  bit auto_clear = 0;
+  longint clear_edge = -10;
+
   // captured error against the first error the memory sent
   always @(posedge clk) begin
-    if (rst_n && err_valid) begin
+    u_mem.apply_clear();
+    // the captured error of the clearing edge itself shows one cycle later
+    if (rst_n && err_valid && !(u_mem.now >= clear_edge && u_mem.now <= clear_edge + 1)) begin
       if (!u_mem.err_seen) fail("error captured that the memory never sent");
       else if (longint'(err_addr) != u_mem.err_addr || err_resp != u_mem.err_resp ||
                err_write != u_mem.err_write)
@@ -766,6 +772,25 @@ module tb_dma;
     @(posedge clk);
     u_mem.clear_errors();
   endtask
+
+  // The write engine holds new bursts while an error is captured, so the
+  // error phase clears captured errors while traffic runs.
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (auto_clear && err_valid) begin
+        repeat (20 + rnd(200)) @(posedge clk);
+        if (auto_clear) begin
+          err_clear <= 1'b1;
+          u_mem.clear_at = u_mem.now + 1;
+          clear_edge = u_mem.now + 1;
+          @(posedge clk);
+          err_clear <= 1'b0;
+        end
+      end
+    end
+  end
 
   task automatic traffic(int per_port, int limit);
     left[0] = per_port;
@@ -942,7 +967,10 @@ module tb_dma;
     u_mem.mark_bad(READ_BASE + 512 * longint'(rnd(int'(READ_SPAN / 512 / 64))), 2'b10);
     bad_writes = 1;
     for (int round = 0; round < 6; round++) begin
+      auto_clear = 1;
       traffic(40, 2000000);
+      auto_clear = 0;
+      step(300);
       clear_errors();
     end
     bad_writes = 0;

@@ -146,7 +146,47 @@ module tb_dma_mem #(
     err_seen = 0;
   endfunction
 
+  // a clear that takes effect at clock edge clear_at, as err_clear does in
+  // the design: an error noted at that edge is kept
+  longint clear_at = -1;
+
+  // The design registers a response before it captures its error, so an
+  // error sent in the cycle before the clear edge is still captured after it.
+  localparam int CAPTURE_DELAY = 1;
+  longint    recent_time [$];
+  longint    recent_addr [$];
+  bit  [1:0] recent_resp [$];
+  bit        recent_write[$];
+
+  function automatic void apply_clear();
+    if (clear_at >= 0 && now >= clear_at) begin
+      err_seen = 0;
+      foreach (recent_time[i]) begin
+        if (!err_seen && recent_time[i] >= clear_at - CAPTURE_DELAY) begin
+          err_seen  = 1;
+          err_addr  = recent_addr[i];
+          err_resp  = recent_resp[i];
+          err_write = recent_write[i];
+        end
+      end
+      clear_at = -1;
+    end
+  endfunction
+
   function automatic void note_error(longint a, bit [1:0] resp, bit write);
+    apply_clear();
+    if (resp[1]) begin
+      while (recent_time.size() != 0 && recent_time[0] < now - 4) begin
+        void'(recent_time.pop_front());
+        void'(recent_addr.pop_front());
+        void'(recent_resp.pop_front());
+        void'(recent_write.pop_front());
+      end
+      recent_time.push_back(now);
+      recent_addr.push_back(a);
+      recent_resp.push_back(resp);
+      recent_write.push_back(write);
+    end
     if (resp[1] && !err_seen) begin
       err_seen  = 1;
       err_addr  = a;
@@ -318,7 +358,7 @@ module tb_dma_mem #(
       end
       awready <= ready(aw_stall, aw_ready_pct);
 
-      // data, never ahead of its address
+      // data
       if (wvalid && wready) begin
         w_beats++;
         if (aw_id.size() == 0) begin
@@ -345,7 +385,8 @@ module tb_dma_mem #(
           end
         end
       end
-      wready <= ready(w_stall, w_ready_pct);
+      // this slave takes data only for an accepted address, as AXI allows
+      wready <= ready(w_stall, w_ready_pct) && (aw_id.size() != 0);
 
       // responses
       if (bvalid && bready) begin
