@@ -872,6 +872,39 @@ task test_chained_commands();
   run_ops(1'b1);
 endtask
 
+// A 64-entry command ring fills one 4 KiB page. It is wrapped twice with
+// descriptors whose opcode ends them in BAD_PARAM, so each command costs only
+// its fetch and its record, and every fetch near the page end is checked by
+// the memory model's 4 KiB rule.
+task test_ring_wrap64();
+  reg_step_t   steps[$];
+  desc_t       desc;
+  int unsigned total;
+
+  setup_plain_engine();
+  steps.push_back(step_write(REG_CTRL, 32'h0));
+  steps.push_back(step_write(REG_CMD_LOG2SIZE, 32'd6));
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
+  reg_script(steps, "64-entry ring");
+  rings_from_shadow();
+  total = 2 * 64 + 3;
+  for (int unsigned i = 0; i < total; i++) begin
+    desc = plain_desc(32'h0000_0100, 32'hA000_0000 + i);
+    write_desc(cmd_tail, desc);
+    expected_tags.push_back(desc.tag);
+    submit((cmd_tail + 1) & (cmd_size - 1));
+    if (i != 0) resume();
+    wait_records(records_seen + 1, 200000);
+    expect_record((cpl_seen - 1) & (cpl_size - 1), desc.tag, RECORD_BAD_PARAM, 32'h0, 64'h0,
+                  "ring_wrap64");
+  end
+  resume();
+  steps.push_back(step_expect(REG_CMD_HEAD, cmd_tail));
+  reg_script(steps, "after the wraps");
+  finish_case();
+  $display("[%0t] TB ring_wrap64: %0d commands through a 64-entry ring", $time, total);
+endtask
+
 task run_test(string name);
   if (name == "axil_first_cycle_after_reset") test_axil_first_cycle_after_reset();
   else if (name == "bad_param") test_bad_param();
@@ -884,6 +917,7 @@ task run_test(string name);
   else if (name == "slverr_workspace_read") test_axi_error("ws", 1'b0);
   else if (name == "slverr_workspace_write") test_axi_error("ws", 1'b1);
   else if (name == "ring_wrap") test_ring_wrap();
+  else if (name == "ring_wrap64") test_ring_wrap64();
   else if (name == "cpl_ring_full") test_cpl_ring_full();
   else if (name == "table_write_while_active") test_table_write_while_active();
   else if (name == "chained_commands") test_chained_commands();

@@ -19,6 +19,11 @@ BUILDS = {
     "narrow": dict(BUTTERFLIES=16, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=128),
     "small": dict(BUTTERFLIES=4, LOGN_MAX=12, L_MAX=2, AXI_DATA_W=128),
     "mid": dict(BUTTERFLIES=8, LOGN_MAX=13, L_MAX=4, AXI_DATA_W=256),
+    # the other L_MAX values, each run on one MUL_RELIN
+    "lmax3": dict(BUTTERFLIES=16, LOGN_MAX=12, L_MAX=3, AXI_DATA_W=256),
+    "lmax5": dict(BUTTERFLIES=8, LOGN_MAX=12, L_MAX=5, AXI_DATA_W=128),
+    "lmax6": dict(BUTTERFLIES=16, LOGN_MAX=13, L_MAX=6, AXI_DATA_W=256),
+    "lmax7": dict(BUTTERFLIES=4, LOGN_MAX=12, L_MAX=7, AXI_DATA_W=128),
 }
 
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2"]

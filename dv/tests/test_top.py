@@ -54,6 +54,7 @@ CASE_NAMES = sorted(path.stem for path in CASE_SPECS.glob("*.json"))
 CASE_RUNS = [(name, "default") for name in CASE_NAMES]
 CASE_RUNS += [(name, build) for build in ("narrow", "mid", "small") for name in CASE_NAMES
               if fits(name, build) and not is_slow(name)]
+CASE_RUNS += [("mulrelin_l1", build) for build in ("lmax3", "lmax5", "lmax6", "lmax7")]
 
 
 def case_param(name, build):
@@ -104,10 +105,11 @@ def test_workspace_slow_stores(name, bench, make_case, tb_seed, sim_timeout):
 
 
 # directed scenarios that bring their own setup
-PLAIN_TESTS = ["axil_first_cycle_after_reset", "bad_param", "err_desc_fetch", "err_record_fatal"]
+PLAIN_TESTS = ["axil_first_cycle_after_reset", "bad_param", "err_desc_fetch", "err_record_fatal",
+               "ring_wrap64"]
 
 
-@pytest.mark.parametrize("build", ["default", "small"])
+@pytest.mark.parametrize("build", ["default", "small", "narrow"])
 @pytest.mark.parametrize("test", PLAIN_TESTS)
 def test_directed_plain(test, build, bench, tb_seed, sim_timeout):
     binary = bench(build)
