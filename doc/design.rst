@@ -295,7 +295,8 @@ done where its pipeline allows it. ``abort`` is a level from sm_seq. While it is
 high a unit accepts no pass, drops the running and accepted passes without a
 ``pass_done``, and raises ``idle`` once it has no request outstanding at the
 scratchpad or at sm_dma. ``idle`` is also high whenever a unit has nothing to
-do. sm_seq lowers ``abort`` only after every unit and sm_dma report idle, then
+do. While ``abort`` is high a unit may withdraw a transfer request at sm_dma
+that has not been accepted. sm_seq lowers ``abort`` only after every unit and sm_dma report idle, then
 clears its scoreboard and reports the AXI error. This way no pass of a failed
 command can finish during the next one.
 

@@ -1,0 +1,37 @@
+Known issues
+============
+
+This is the one list of failing tests, missed targets, features not yet built
+and checks that were not run. Each entry gives the reason. An entry leaves the
+list only when the work it names is done and tested.
+
+Design
+------
+
+- sm_mac has three groups of eight Barrett multipliers for TENSOR and FINISH
+  and sixteen 32x32 multipliers for the unreduced KEYIP products, rather than
+  32 identical modular multiply-accumulate lanes. TENSOR needs three products
+  per word and its four scratchpad ports hold it to one word every two cycles,
+  so a fourth group would stay idle.
+- During an abort, sm_bconv withdraws a scratchpad request that has not been
+  granted, although the port contract asks a client to hold its request. The
+  arbiter keeps no state for a pending request, so nothing is lost, but the
+  scratchpad checker's hold assertion can fire if an abort meets a held request
+  of sm_bconv.
+- MODUP and PCONV column passes run at 76 to 89 % of their ideal rate, because
+  the converter's output FIFO of 16 entries fills. LIFT runs 20 % slow at
+  N = 2^12 with a 300-cycle memory because only two input tiles are buffered.
+  Both are measured by the sm_bconv unit bench.
+
+Verification
+------------
+
+- The reducer proof shows that the Barrett output is below p for every 12-bit
+  prime and every input. The stronger statement, that the output equals the
+  product mod p, did not finish within five minutes per prime with any engine
+  tried, so it is shown by simulation only (unit benches of sm_ntt, sm_mac and
+  sm_bconv against independent arithmetic).
+- Coverage (``make coverage``: line, branch and cover points, with the 90 %
+  goal) has not been run.
+- The netlist of ``make synth`` has not been simulated, and ``make pnr`` has
+  not been run.
