@@ -5,8 +5,7 @@ The plan was reviewed before design work by readers who had not written it and
 who had only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. A second reading of the plan added the
 last four rows. The table keeps each case, its severity, the fix now in the
-design, and the test or run that covers it. "Not yet covered" means the test is
-planned in ``doc/testplan.rst`` but has not run.
+design, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -25,9 +24,10 @@ planned in ``doc/testplan.rst`` but has not run.
      - serious
      - A ready bit per workspace limb, set when every write to the limb has its
        response. c' and acc are split per polynomial.
-     - Top-level MUL_RELIN with workspace write responses delayed by thousands
-       of cycles (``+bdelay``); scoreboard assertion in ``sm_seq_chk``. Not yet
-       covered at the top level.
+     - ``test_workspace_slow_stores`` (workspace write responses held back by
+       5,000 cycles, on ``mulrelin_l1`` and ``two_sets``); the memory model
+       fails any read of a location whose write has no response yet; the
+       workspace assertions of ``sm_seq_chk``.
    * - 2
      - l = 8, dnum = 5. Digits of ceil(l/dnum) primes leave the last digit
        empty, so its MODUP never completes and the ring hangs.
@@ -42,14 +42,16 @@ planned in ``doc/testplan.rst`` but has not run.
      - serious
      - Bursts stop at the transfer end and at every 4 KiB boundary. A
        descriptor is 2 beats (4 at 128 bits) and a record 1 (2).
-     - Memory BFM checks every burst against 4 KiB and the declared write
-       windows; ring wrap test ``ring_wrap``. Not yet covered at the top level.
+     - The memory model and ``sm_tb_chk`` check every burst against 4 KiB and
+       the declared write windows; ``ring_wrap64`` wraps a 64-entry ring
+       twice on the 256-bit and 128-bit builds.
    * - 4
      - Command 7 aborts on a key-fetch SLVERR, command 8 reads its output, gets
        an older ciphertext and reports done.
      - serious
      - Any record other than done halts the ring until the host resumes it.
-     - ``slverr_key_fetch`` with a chained command behind it. Not yet covered.
+     - ``slverr_key_fetch`` with a chained command behind it, and the other
+       ``slverr_*`` scenarios; ``bad_param`` checks the halt and resume.
    * - 5
      - Reset in mid-burst with the memory side not reset. The next descriptor
        fetch reuses ID 0 and takes stale beats, and a new write burst completes
@@ -57,36 +59,36 @@ planned in ``doc/testplan.rst`` but has not run.
      - serious
      - Both AXI interfaces share the block's reset with the ``ARESETn``
        meaning. The testbench resets its BFMs with the block.
-     - ``reset_mid_traffic`` and ``axil_first_cycle_after_reset``. Not yet
-       covered.
+     - ``reset_mid_traffic`` and ``axil_first_cycle_after_reset``.
    * - 6
      - A Barrett stage with a 32x32 multiply followed by the 33-bit
        subtraction takes about 3.0 ns against 2.78 ns, in every multiplier.
      - serious
      - Stage 3 forms only the low bits of qhat p, and stage 4 does the one
        subtraction with the r, r - p, r - 2p select.
-     - ``make synth`` timing of ``sm_modmul``. Not yet covered.
+     - Synthesis of ``sm_modmul`` on ASAP7 at the slow corner: 577 ps of
+       setup slack before placement, data pins only (``syn/run_synth.sh``).
    * - 7
      - A single MODDOWN column pass after the last key index reads 40 limbs, a
        tail of at least 82 k cycles (182 k at 128 bits).
      - medium
      - PCONV runs once the P indices are stored, and FINISH completes each q
        limb after its inverse NTT. No tail remains.
-     - Utilization measurement (``make util``). Not yet covered.
+     - ``make util``: 1.19 times the butterfly bound, no ModDown tail.
    * - 8
      - Program order NTT, TENSOR, INTT, NTT leaves sm_ntt idle while TENSOR
        and KEYIP run, about 52 k cycles.
      - medium
      - The forward NTTs of index j + 1 are issued before the inverse NTTs of
        index j, and some key NTTs before SCALE c2.
-     - Utilization measurement. Not yet covered.
+     - ``make util``: sm_ntt idle for 272,315 of 1,894,691 cycles.
    * - 9
      - Full synthesis with the scratchpad in flops needs about 8.4 M flops, and
        a fixed 17 x 4 converter cannot shrink for a reduced layout build.
      - serious
      - The RAM wrapper maps banks and the constant RAM to macros and the
        hierarchy is kept. sm_bconv scales with L_MAX and BUTTERFLIES.
-     - ``make synth``. Not yet covered.
+     - ``make synth``. Not yet run on the whole design.
    * - 10
      - SCALE needs 8 x 10 q to B and 10 x 8 B to q constants in one pass,
        18 rows against 16 x 17.
@@ -100,7 +102,8 @@ planned in ``doc/testplan.rst`` but has not run.
      - serious
      - CI runs one seed and ``make e2e`` runs every seed as parallel jobs and
        prints the misses.
-     - ``make e2e``. Not yet covered.
+     - ``make e2e``; CI runs seed 1 through ``make test``. The twenty-seed
+       run has not been made yet.
    * - 12
      - SLVERR on a key fetch while SCALE c0 runs in sm_bconv and sm_ntt is in
        a pass. Nothing cancels the running passes, the column queue waits for
@@ -110,7 +113,8 @@ planned in ``doc/testplan.rst`` but has not run.
      - Abort handshake: sm_seq raises ``abort``, every unit drops its passes
        and reports idle once nothing is outstanding, and only then is the
        scoreboard cleared and the record written.
-     - ``slverr_key_fetch``. Not yet covered.
+     - ``slverr_key_fetch``, ``slverr_input_fetch``, ``slverr_workspace_read``
+       and ``slverr_workspace_write``, each followed by a clean command.
    * - 13
      - The last beat of a LOAD is accepted from AXI but waits for its bank.
        The LOAD is counted complete, the NTT takes the group and reads a stale
@@ -118,15 +122,15 @@ planned in ``doc/testplan.rst`` but has not run.
      - serious
      - A read transfer completes only when its last word has been accepted by
        the scratchpad, for limb loads and tile loads alike.
-     - sm_dma unit bench with a stalling scratchpad port. Top level not yet
-       covered.
+     - sm_dma unit bench: a scratchpad model that stalls for long runs, and
+       a check that a read completion follows every word of its transfer.
    * - 14
      - A record write gets SLVERR. The plan does not say whether the engine
        retries the slot, skips it, or reuses it for the next command.
      - medium
      - ``FATAL_CLEAR`` rewrites the same record to the same slot. The indices
        advance only after an OKAY response.
-     - sm_cmd unit bench. Top level not yet covered.
+     - sm_cmd unit bench and ``err_record_fatal``.
    * - 15
      - Table writes between two queued commands are accepted while the second
        descriptor is fetched, so it runs with mixed old and new constants.
@@ -134,5 +138,4 @@ planned in ``doc/testplan.rst`` but has not run.
      - ``ACTIVE`` covers every submitted command without a record, from the
        doorbell on. Table writes are refused all that time unless the ring is
        halted.
-     - sm_cmd unit bench; ``table_write_while_active``. Top level not yet
-       covered.
+     - sm_cmd unit bench and ``table_write_while_active``.

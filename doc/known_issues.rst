@@ -23,8 +23,27 @@ Design
   N = 2^12 with a 300-cycle memory because only two input tiles are buffered.
   Both are measured by the sm_bconv unit bench.
 
+Targets not yet measured
+------------------------
+
+- The depth-5 circuit on twenty seeds (``make e2e``, target 19 of 20) has not
+  been run to completion. Seed 1 and a second circuit on binary polynomials
+  pass in ``make test`` and decrypt correctly.
+- ``make synth`` of the whole default build has not completed. Unit syntheses
+  were run: ``sm_modmul`` closes at 360 MHz with 577 ps of setup slack before
+  placement (data pins only). sm_mac synthesizes to about 956,000 cells, far
+  more than planned, and needs a look at its multipliers.
+
 Verification
 ------------
+
+- The formal proofs of bank distinctness at N = 2^5 with four butterflies, of
+  no limb read before its producer has written it, and of no command lost or
+  duplicated are not yet part of ``make formal``. The matching concurrent
+  assertions run in every simulation (``sm_ntt_chk``, ``sm_seq_chk``,
+  ``sm_cmd_chk``).
+- The 30 mutants of ``dv/mutants/mutants.tsv`` are drawn and committed, but
+  their runs are not yet part of CI, so no kill rate is claimed.
 
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the
