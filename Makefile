@@ -19,7 +19,7 @@ G_axi128      := AXI_DATA_W=128
 vl_g    = $(foreach g,$(G_$(1)),-G$(g))
 slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
-.PHONY: all lint elab test test-unit test-top formal e2e util synth pnr clean ci
+.PHONY: all lint elab test test-unit test-top formal e2e util synth pnr mutants clean ci
 
 all: lint elab test
 
@@ -53,6 +53,15 @@ util:
 
 e2e:
 	cd dv/tests && JOBS=$(JOBS) $(PYTHON) run_e2e.py
+
+synth:
+	syn/run_synth.sh
+
+pnr:
+	syn/run_pnr.sh
+
+mutants:
+	$(PYTHON) dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)

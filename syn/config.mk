@@ -1,0 +1,38 @@
+# ORFS design configuration for Sulmona-FHE synthesis on ASAP7.
+# run_synth.sh sets the SM_* variables; the defaults give the whole default build.
+
+SM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(or $(SM_TOP),sm_top)
+export DESIGN_NICKNAME = $(or $(SM_NICKNAME),sm_top)
+
+export VERILOG_FILES = $(SM_VERILOG_FILES)
+export VERILOG_INCLUDE_DIRS = $(or $(SM_INCLUDE_DIRS),$(SM_ROOT)/rtl)
+export VERILOG_DEFINES = -D SM_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(SM_TOP_PARAMS)
+export SDC_FILE = $(SM_ROOT)/syn/constraint.sdc
+
+# slang front end; hierarchy kept so that each unit can be reported and
+# the flow stays within memory
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA ?= 0
+export ADDER_MAP_FILE :=
+
+# RAM macros behind sm_ram_sp
+SM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+            fakeram7_256x32 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach m,$(SM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow corner for timing, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export NUM_CORES ?= 4

@@ -1,0 +1,15 @@
+# ORFS configuration of the reduced layout build: four butterflies, N up to
+# 2^12 and two q primes, taken through routing. Everything else follows the
+# synthesis configuration one level up.
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+export DESIGN_NICKNAME = $(or $(SM_NICKNAME),sm_top_pnr)
+export VERILOG_TOP_PARAMS = BUTTERFLIES 4 LOGN_MAX 12 L_MAX 2
+
+# The 32 bank macros (33 x 84 um each) and the four constant RAM macros take
+# about 100,000 um2, so the die is sized by utilization over cells and macros.
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
