@@ -42,8 +42,12 @@ Verification
   duplicated are not yet part of ``make formal``. The matching concurrent
   assertions run in every simulation (``sm_ntt_chk``, ``sm_seq_chk``,
   ``sm_cmd_chk``).
-- The 30 mutants of ``dv/mutants/mutants.tsv`` are drawn and committed, but
-  their runs are not yet part of CI, so no kill rate is claimed.
+- The 30 mutants of ``dv/mutants/mutants.tsv`` are drawn and committed, and
+  ``make mutants`` runs them, but not yet in CI. The first run left five
+  survivors (m15 and m17 in sm_ntt, m20 in sm_mac, m23 in sm_bconv, m28 in
+  sm_seq) that still need a new test or an equivalence proof, one time-out
+  (m21), three rows not run because the sm_dma bench was failing at the time
+  (m07 to m09), and one row whose line is gone (m30).
 
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the
