@@ -182,10 +182,19 @@ def make_case():
             generator = ROOT / "dv" / "model" / "gen_case.py"
             directory.mkdir(parents=True, exist_ok=True)
             log = directory.parent / f"{name}_s{seed}.gen.log"
-            command = ["python3", generator, "--case", name, "--out", directory, "--seed", seed]
-            code, output = run_logged(command, log, timeout=3600)
-            if code != 0:
-                pytest.fail(f"case generation failed for {name}:\n{output[-4000:]}")
+            sources = [spec] + sorted((ROOT / "dv" / "model").rglob("*.py"))
+            digest = _digest(sources, [str(seed)])
+            stamp = directory.parent / f"{name}_s{seed}.stamp"
+            # parallel workers share the case: the first one writes it
+            with open(directory.parent / f"{name}_s{seed}.lock", "w") as lock:
+                fcntl.flock(lock, fcntl.LOCK_EX)
+                if not (stamp.exists() and stamp.read_text() == digest):
+                    command = ["python3", generator, "--case", name, "--out", directory,
+                               "--seed", seed]
+                    code, output = run_logged(command, log, timeout=3600)
+                    if code != 0:
+                        pytest.fail(f"case generation failed for {name}:\n{output[-4000:]}")
+                    stamp.write_text(digest)
             made[key] = directory
         return made[key]
 

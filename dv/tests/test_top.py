@@ -183,11 +183,12 @@ def test_standin_directed(test, width, standin_bench, make_case, tb_seed):
 
 
 # bench self-test against a register model and a random AXI4 master
-def selftest_case(width, seed):
-    directory = BUILD / f"tb_selftest_{width}" / f"case_s{seed}"
+def selftest_case(width, seed, name):
+    """Each test gets its own case folder, because parallel workers run them."""
+    directory = BUILD / f"tb_selftest_{width}" / f"case_{name}_s{seed}"
     command = ["python3", ROOT / "dv" / "tb" / "selftest" / "make_case.py", "--out", directory,
                "--seed", seed]
-    code, output = run_logged(command, directory.parent / "make_case.log", timeout=600)
+    code, output = run_logged(command, directory.parent / f"make_case_{name}.log", timeout=600)
     assert code == 0, output
     return directory
 
@@ -195,7 +196,7 @@ def selftest_case(width, seed):
 @pytest.mark.parametrize("width", [256, 128])
 def test_bfm_selftest(width, selftest_bench, tb_seed):
     binary = selftest_bench(width)
-    case_dir = selftest_case(width, tb_seed)
+    case_dir = selftest_case(width, tb_seed, "bfm")
     log = case_dir.parent / f"selftest_s{tb_seed}.log"
     output = simulate(binary, log, [f"+case={case_dir}"] + seed_args(tb_seed), 1800)
     assert "reads reordered" in output
@@ -217,7 +218,7 @@ VIOLATIONS = {
 @pytest.mark.parametrize("violation", sorted(VIOLATIONS))
 def test_checker_catches(violation, selftest_bench, tb_seed):
     binary = selftest_bench(256)
-    case_dir = selftest_case(256, tb_seed)
+    case_dir = selftest_case(256, tb_seed, violation)
     log = case_dir.parent / f"violate_{violation}.log"
     code, output = run_logged([binary, f"+case={case_dir}", f"+violate={violation}"]
                               + seed_args(tb_seed), log, timeout=600)
