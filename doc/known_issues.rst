@@ -46,8 +46,8 @@ Verification
   ``make mutants`` runs them, but not yet in CI. The first run left five
   survivors (m15 and m17 in sm_ntt, m20 in sm_mac, m23 in sm_bconv, m28 in
   sm_seq) that still need a new test or an equivalence proof, one time-out
-  (m21), three rows not run because the sm_dma bench was failing at the time
-  (m07 to m09), and one row whose line is gone (m30).
+  (m21), and two rows whose lines are gone (m09 and m30). The other 22 were
+  killed by their unit benches.
 
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the
