@@ -43,11 +43,15 @@ Verification
   assertions run in every simulation (``sm_ntt_chk``, ``sm_seq_chk``,
   ``sm_cmd_chk``).
 - The 30 mutants of ``dv/mutants/mutants.tsv`` are drawn and committed, and
-  ``make mutants`` runs them, but not yet in CI. The first run left five
-  survivors (m15 and m17 in sm_ntt, m20 in sm_mac, m23 in sm_bconv, m28 in
-  sm_seq) that still need a new test or an equivalence proof, one time-out
-  (m21), and two rows whose lines are gone (m09 and m30). The other 22 were
-  killed by their unit benches.
+  ``make mutants`` runs them, but not yet in CI. 23 are killed by their unit
+  benches, m28 is proved equivalent with eqy, and m09 and m30 are gone
+  because their lines moved. Four survive and need a new assertion or an
+  equivalence proof: m15 (sm_ntt, reset value never read, believed
+  equivalent), m17 (sm_ntt seed program restart), m20 (sm_mac multiplier
+  valid on reset) and m23 (sm_bconv table read on reset). A first run of all
+  30 was started before the table was committed. The committed rows are
+  exactly what ``draw.py`` gives on that commit, and every recorded result
+  comes from a later run.
 
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the

@@ -377,15 +377,6 @@ def active_lines(lines):
     return set(active)
 
 
-def genvars(lines):
-    names = set()
-    for line in lines:
-        match = re.match(r"\s*genvar\s+(.*);", line)
-        if match:
-            names.update(n.strip() for n in match.group(1).split(","))
-    return names
-
-
 def candidates():
     rows = []
     for path in sorted((ROOT / "rtl").rglob("*.v")):
@@ -522,7 +513,6 @@ def test_of(row):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
-    parser.add_argument("--force", action="store_true", help="overwrite an existing table")
     args = parser.parse_args()
 
     rows = candidates()
@@ -532,7 +522,7 @@ def main():
         total = {cls: sum(r["class"] == cls for r in rows) for cls in ("control", "datapath")}
         print(f"{len(rows)} candidates, {total['control']} control, {total['datapath']} datapath")
         return
-    if TABLE.exists() and not args.force:
+    if TABLE.exists():
         sys.exit(f"{TABLE.relative_to(ROOT)} exists; the draw is made once and later draws only add rows")
 
     drawn = draw(rows)

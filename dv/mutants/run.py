@@ -34,6 +34,19 @@ WRAPPER = re.compile(r"\(see |, see |no result|run error|did not finish|ended wi
 
 KILLED = "killed"
 
+# Survivors shown equivalent with eqy: the module compared, the files read in
+# full and as black boxes, and the nets left unmatched so that the fault and
+# everything it feeds stay inside one partition.
+PROOFS = {
+    "m28": {
+        "top": "sm_seq_expand",
+        "read": ["seq/sm_seq_rom.v", "seq/sm_seq_expand.v"],
+        "boxes": ["common/sm_fifo.v", "seq/sm_seq_decode.v"],
+        "nomatch": ["u_rom.*", "uop", "u_ctl", "u_cond", "u_tmpl", "u_arg", "u_var", "u_bnd",
+                    "u_tgt", "loop_*", "is_pass", "is_end", "issue", "step", "cond_true"],
+    },
+}
+
 table_lock = threading.Lock()
 
 
@@ -108,7 +121,7 @@ def run_test(workdir, test, limit, log):
 
 
 def evidence(workdir, output):
-    """The first verdict line of a simulation, from the bench output and the logs it points at."""
+    """The first verdict line of a simulation, from the bench output or a simulation log."""
     lines = output.splitlines()
     summaries = [k for k, line in enumerate(lines) if SUMMARY.fullmatch(line)]
     for k, line in enumerate(lines):
@@ -189,6 +202,37 @@ def baseline(test, limit, cache):
     return cache[test + " result"]
 
 
+def prove(row, workdir, limit):
+    """Run the eqy proof of a survivor between the snapshot and its copy."""
+    proof = PROOFS[row["id"]]
+    folder = workdir / "eqy"
+    folder.mkdir(exist_ok=True)
+    sides = {"gold": SNAPSHOT / "rtl", "gate": workdir / "rtl"}
+    text = ""
+    for side, rtl in sides.items():
+        boxes = " ".join(str(rtl / f) for f in proof["boxes"])
+        files = " ".join(str(rtl / f) for f in proof["read"])
+        text += f"[{side}]\n"
+        text += f"read_verilog -I{rtl} -lib {boxes}\n"
+        text += f"read_verilog -I{rtl} {files}\n"
+        # the ROM case statements would otherwise become memories, which the
+        # SAT strategy skips
+        text += f"prep -flatten -top {proof['top']}\nmemory_map\nopt_clean\n\n"
+    text += f"[match {proof['top']}]\n"
+    text += "".join(f"gold-nomatch {net}\n" for net in proof["nomatch"])
+    text += "\n[strategy sat]\nuse sat\ndepth 5\n"
+    config = folder / f"{row['id']}.eqy"
+    config.write_text(text)
+    log = folder / "eqy.log"
+    with log.open("w") as out:
+        try:
+            status = subprocess.run(["eqy", "-f", config.name], cwd=folder, stdout=out,
+                                    stderr=subprocess.STDOUT, timeout=limit).returncode
+        except subprocess.TimeoutExpired:
+            return False
+    return status == 0 and "DONE (PASS" in log.read_text()
+
+
 def apply(row, workdir):
     """Write the mutant into its copy; False when its old text is gone."""
     target = workdir / row["file"]
@@ -214,6 +258,11 @@ def run_row(row, limit, cache):
         return "gone", "old text not on its line", 0.0
     status, output, seconds = run_test(workdir, test, limit, workdir / "test.log")
     result, detail = classify(workdir, status, output)
+    if result == "survived" and row["id"] in PROOFS:
+        if prove(row, workdir, limit):
+            result, detail = "equivalent", f"eqy proves {PROOFS[row['id']]['top']} unchanged"
+        else:
+            detail += ", eqy proof did not pass"
     return result, detail, seconds
 
 
@@ -265,12 +314,13 @@ def main():
         waived = "yes" if row.get("waiver", "").strip() else ""
         print(f"{row['id']:4} {row['unit']:6} {row['class']:8} {result:14} {waived:6} {row['file']}:{row['line']}")
     killed = sum(result == KILLED for _, result, _, _ in results)
-    gone = sum(result == "gone" for _, result, _, _ in results)
-    failed = len(results) - killed - gone
+    apart = {name: sum(result == name for _, result, _, _ in results) for name in ("equivalent", "gone")}
+    failed = len(results) - killed - sum(apart.values())
     blocking = [row["id"] for row, result, _, _ in results
-                if result != KILLED and result != "gone" and not row.get("waiver", "").strip()]
-    if gone:
-        print(f"{gone} rows gone")
+                if result not in (KILLED, "equivalent", "gone") and not row.get("waiver", "").strip()]
+    for name, count in apart.items():
+        if count:
+            print(f"{count} rows {name}")
     print(f"{killed} passed, {failed} failed")
     return 1 if blocking else 0
 
