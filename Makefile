@@ -19,13 +19,25 @@ G_axi128      := AXI_DATA_W=128
 vl_g    = $(foreach g,$(G_$(1)),-G$(g))
 slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
-.PHONY: all lint elab test test-unit test-top formal e2e util synth pnr mutants clean ci
+.PHONY: all lint lint-format format elab test test-unit test-top formal e2e util synth pnr mutants clean ci
 
 all: lint elab test
 
 ci: lint elab test formal
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# every RTL file must equal Verible's output under the committed flags
+FORMAT_FILES = $(wildcard rtl/*.v rtl/*/*.v rtl/*/*.sv rtl/*.vh rtl/*/*.vh syn/ram/*.v syn/ram/*.sv)
+
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "verible-verilog-format not found"; exit 1; }
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --flagfile=rtl/verible.flags $$f | cmp -s $$f - || { echo "not formatted: $$f"; bad=1; }; \
+	done; [ $$bad -eq 0 ] && echo "format: $(words $(FORMAT_FILES)) files match rtl/verible.flags"
+
+format:
+	verible-verilog-format --flagfile=rtl/verible.flags --inplace $(FORMAT_FILES)
 
 lint-%:
 	@mkdir -p $(BUILD)/lint

@@ -1,5 +1,5 @@
 # ORFS design configuration for Sulmona-FHE synthesis on ASAP7.
-# run_synth.sh sets the SM_* variables; the defaults give the whole default build.
+# run_synth.sh and run_pnr.sh set the SM_* variables (top, files, parameters).
 
 SM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 

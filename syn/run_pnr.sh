@@ -33,7 +33,7 @@ echo "layout of $name to $target in $build"
 logs="$build/logs/asap7/$name/base"
 reports="$build/reports/asap7/$name/base"
 echo "$target reached: $(wall_time "$build/$target.time") wall, $(peak_memory "$build/$target.time") peak"
-grep -h "Elapsed time" "$logs"/*.log | awk '{print}' > "$build/stage_times.txt" || true
+grep -H "Elapsed time" "$logs"/*.log > "$build/stage_times.txt" || true
 if [ -f "$logs/5_2_route.log" ]; then
   grep -h -i "violations\|unrouted\|overflow" "$logs/5_2_route.log" | tail -5
 fi

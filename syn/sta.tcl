@@ -111,12 +111,26 @@ foreach unit $units {
   set unit_tns($unit) 0.0
   set unit_endpoints($unit) 0
 }
+array set group_slack {}
+array set group_pin {}
+array set group_count {}
 foreach pin [sta::endpoints] {
   set slack [get_property $pin slack_max]
   if { $slack eq "INF" || $slack eq "" } {
     continue
   }
-  set unit [unit_of [pin_owner [get_full_name $pin]]]
+  set pin_name [get_full_name $pin]
+  set group [endpoint_group $pin_name]
+  if { ![info exists group_count($group)] } {
+    set group_count($group) 0
+    set group_slack($group) $slack
+    set group_pin($group) $pin
+  } elseif { $slack < $group_slack($group) } {
+    set group_slack($group) $slack
+    set group_pin($group) $pin
+  }
+  incr group_count($group)
+  set unit [unit_of [pin_owner $pin_name]]
   if { ![info exists unit_endpoints($unit)] } {
     lappend units $unit
     set unit_failing($unit) 0
@@ -138,28 +152,36 @@ foreach pin [sta::endpoints] {
 }
 set units [lsort -unique $units]
 
-# worst path per endpoint group, failing groups first
-set group_paths [find_timing_paths -path_delay max -group_path_count 200000 \
-  -endpoint_path_count 1 -sort_by_slack]
-array set group_slack {}
-array set group_start {}
-array set group_count {}
-array set group_delay {}
-set groups {}
-foreach path_end $group_paths {
-  set pins [[$path_end path] pins]
-  set end_name [get_full_name [lindex $pins 0]]
-  set start_name [path_start $pins]
-  set group [endpoint_group $end_name]
-  if { ![info exists group_count($group)] } {
-    lappend groups $group
-    set group_count($group) 0
-    set group_slack($group) [sta::time_sta_ui [$path_end slack]]
-    set group_start($group) [endpoint_group $start_name]
-    set arrival [$path_end data_arrival_time]
-    set group_delay($group) [sta::time_sta_ui $arrival]
+# Worst groups first. Only their worst endpoint is traced back to its start,
+# because tracing every endpoint of the whole design takes more memory than
+# the timing graph itself.
+set by_slack {apply {{a b} {
+  global group_slack
+  expr { $group_slack($a) < $group_slack($b) ? -1 : $group_slack($a) > $group_slack($b) }
+}}}
+set groups [lsort -command $by_slack [array names group_slack]]
+set worst_groups [lrange $groups 0 [expr { $path_count - 1 }]]
+
+# the worst group ending in each unit
+array set unit_group {}
+foreach group $groups {
+  set unit [unit_of [pin_owner [get_full_name $group_pin($group)]]]
+  if { ![info exists unit_group($unit)] } {
+    set unit_group($unit) $group
   }
-  incr group_count($group)
+}
+
+array set group_start {}
+array set group_arrival {}
+set traced $worst_groups
+foreach unit [array names unit_group] {
+  lappend traced $unit_group($unit)
+}
+foreach group [lsort -unique $traced] {
+  set path_end [lindex [find_timing_paths -path_delay max -to $group_pin($group) \
+    -group_path_count 1 -endpoint_path_count 1] 0]
+  set group_start($group) [endpoint_group [path_start [[$path_end path] pins]]]
+  set group_arrival($group) [sta::time_sta_ui [$path_end data_arrival_time]]
 }
 
 set out [open $summary w]
@@ -181,23 +203,27 @@ puts $out "worst setup slack [format %.0f [sta::time_sta_ui [sta::worst_slack_cm
   total negative slack [format %.0f [sta::time_sta_ui [sta::total_negative_slack_cmd max]]] ps,\
   [sta::endpoint_violation_count max] failing endpoints"
 puts $out ""
+puts $out "worst path into each unit (unit, slack ps, arrival ps, endpoints, start -> end):"
+foreach unit [lsort [array names unit_group]] {
+  set group $unit_group($unit)
+  puts $out [format "%-12s %7.0f %7.0f %5d  %s -> %s" $unit $group_slack($group) \
+    $group_arrival($group) $group_count($group) $group_start($group) $group]
+}
+puts $out ""
 puts $out "worst path per register group (slack ps, arrival ps, endpoints, start -> end):"
-set shown 0
-foreach group $groups {
-  if { $shown >= $path_count } {
-    break
-  }
-  puts $out [format "%7.0f %7.0f %5d  %s -> %s" $group_slack($group) $group_delay($group) \
+foreach group $worst_groups {
+  puts $out [format "%7.0f %7.0f %5d  %s -> %s" $group_slack($group) $group_arrival($group) \
     $group_count($group) $group_start($group) $group]
-  incr shown
 }
 close $out
 
-# full paths
+# full paths, one per register group and one per unit
 set rpt [open $report w]
 close $rpt
-report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
-  -fields {fanout cap slew} -digits 1 > $report
+foreach group [lsort -command $by_slack [lsort -unique $traced]] {
+  report_checks -path_delay max -to $group_pin($group) -fields {fanout cap slew} -digits 1 \
+    >> $report
+}
 if { [info exists ::env(SM_STAGES)] } {
   foreach stage $::env(SM_STAGES) {
     lassign [split $stage =] stage_name pattern

@@ -4,42 +4,42 @@
 // group all sums are loaded into the result chain together and shifted out two
 // outputs per cycle, so groups must come at least n'/2 cycles apart.
 module sm_bconv_array #(
-  parameter LANES = 4,
-  parameter PES = 17,
-  parameter CONSTS = 16,
-  parameter CIDX_W = 4,
-  parameter CNT_W = 5,
-  parameter STEP_W = 6,
-  parameter M_W = 5
+    parameter LANES = 4,
+    parameter PES = 17,
+    parameter CONSTS = 16,
+    parameter CIDX_W = 4,
+    parameter CNT_W = 5,
+    parameter STEP_W = 6,
+    parameter M_W = 5
 ) (
-  input clk,
-  input rst_n,
-  input flush,
+    input clk,
+    input rst_n,
+    input flush,
 
-  // pass shape
-  input [STEP_W-1:0] cfg_n,
-  input [   M_W-1:0] cfg_nout,
-  input              cfg_raw,
+    // pass shape
+    input [STEP_W-1:0] cfg_n,
+    input [   M_W-1:0] cfg_nout,
+    input              cfg_raw,
 
-  // constant load
-  input              ld_valid,
-  input [   M_W-1:0] ld_pe,
-  input [CIDX_W-1:0] ld_idx,
-  input [      31:0] ld_data,
+    // constant load
+    input              ld_valid,
+    input [   M_W-1:0] ld_pe,
+    input [CIDX_W-1:0] ld_idx,
+    input [      31:0] ld_data,
 
-  // input bus
-  input                in_valid,
-  input [  STEP_W-1:0] in_step,
-  input                in_first,
-  input                in_last,
-  input [LANES*32-1:0] in_y,
+    // input bus
+    input                in_valid,
+    input [  STEP_W-1:0] in_step,
+    input                in_first,
+    input                in_last,
+    input [LANES*32-1:0] in_y,
 
-  // results, output primes 2k and 2k + 1 per cycle
-  output                        out_valid,
-  output                        out_odd,
-  output [             M_W-1:0] out_k,
-  output [LANES*(CNT_W+62)-1:0] out_acc0,
-  output [LANES*(CNT_W+62)-1:0] out_acc1
+    // results, output primes 2k and 2k + 1 per cycle
+    output                        out_valid,
+    output                        out_odd,
+    output [             M_W-1:0] out_k,
+    output [LANES*(CNT_W+62)-1:0] out_acc0,
+    output [LANES*(CNT_W+62)-1:0] out_acc1
 );
 
   localparam ACC_W = CNT_W + 62;
@@ -113,26 +113,26 @@ module sm_bconv_array #(
       wire ld_m = ld_valid && (ld_pe == m);
 
       sm_bconv_pe #(
-        .LANES (LANES),
-        .CONSTS(CONSTS),
-        .CIDX_W(CIDX_W),
-        .CNT_W (CNT_W)
+          .LANES (LANES),
+          .CONSTS(CONSTS),
+          .CIDX_W(CIDX_W),
+          .CNT_W (CNT_W)
       ) u_pe (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (flush),
-        .ld_en    (ld_m),
-        .ld_idx   (ld_idx),
-        .ld_data  (ld_data),
-        .in_valid (d2_valid_reg),
-        .in_use   (use_m),
-        .in_first (d2_first_reg),
-        .in_last  (d2_last_reg),
-        .in_cidx  (d2_cidx_reg),
-        .in_y     (d2_y_reg),
-        .done     (pe_done[m]),
-        .chain_in (chain[m+2]),
-        .chain_out(chain[m])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush),
+          .ld_en    (ld_m),
+          .ld_idx   (ld_idx),
+          .ld_data  (ld_data),
+          .in_valid (d2_valid_reg),
+          .in_use   (use_m),
+          .in_first (d2_first_reg),
+          .in_last  (d2_last_reg),
+          .in_cidx  (d2_cidx_reg),
+          .in_y     (d2_y_reg),
+          .done     (pe_done[m]),
+          .chain_in (chain[m+2]),
+          .chain_out(chain[m])
       );
     end
   endgenerate

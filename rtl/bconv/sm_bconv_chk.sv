@@ -1,55 +1,55 @@
 // Assertions on the column-pass engine, bound into every sm_bconv.
 module sm_bconv_chk #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16,
-  parameter AXI_ADDR_W = 40
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16,
+    parameter AXI_ADDR_W = 40
 ) (
-  input                  clk,
-  input                  rst_n,
-  input                  abort,
-  input                  pass_valid,
-  input                  pass_ready,
-  input                  pass_done,
-  input                  idle,
-  input                  crd_valid,
-  input                  x_valid,
-  input                  x_ready,
-  input                  x_write,
-  input [AXI_ADDR_W-1:0] x_addr,
-  input [  LOGN_MAX-3:0] x_words,
-  input [           3:0] x_slot,
-  input [  LOGN_MAX-4:0] x_word,
-  input [           7:0] x_tag,
-  input                  x_rd_done,
-  input [           7:0] x_rd_done_tag,
-  input                  x_wr_done,
-  input [           7:0] x_wr_done_tag,
-  input                  tin_req_valid,
-  input                  tin_req_ready,
-  input [           3:0] tin_req_slot,
-  input [  LOGN_MAX-4:0] tin_req_word,
-  input                  tin_rd_valid,
-  input                  tout_req_valid,
-  input                  tout_req_ready,
-  input [           3:0] tout_req_slot,
-  input [  LOGN_MAX-4:0] tout_req_word,
-  input [         255:0] tout_req_wdata,
-  input [           3:0] state_reg,
-  input                  beat_valid,
-  input                  array_valid,
-  input [           4:0] array_k,
-  input                  v_valid,
-  input [           4:0] nout_reg,
-  input [           5:0] steps_reg,
-  input [           5:0] stored_reg,
-  input [           5:0] feed_tile_reg,
-  input [           5:0] feed_done_reg,
-  input [           5:0] load_tile_reg,
-  input [           2:0] shift_reg,
-  input [           5:0] rd_cnt_reg    [0:1],
-  input [           4:0] wr_cnt_reg    [0:1],
-  input [           1:0] out_free_reg
+    input                  clk,
+    input                  rst_n,
+    input                  abort,
+    input                  pass_valid,
+    input                  pass_ready,
+    input                  pass_done,
+    input                  idle,
+    input                  crd_valid,
+    input                  x_valid,
+    input                  x_ready,
+    input                  x_write,
+    input [AXI_ADDR_W-1:0] x_addr,
+    input [  LOGN_MAX-3:0] x_words,
+    input [           3:0] x_slot,
+    input [  LOGN_MAX-4:0] x_word,
+    input [           7:0] x_tag,
+    input                  x_rd_done,
+    input [           7:0] x_rd_done_tag,
+    input                  x_wr_done,
+    input [           7:0] x_wr_done_tag,
+    input                  tin_req_valid,
+    input                  tin_req_ready,
+    input [           3:0] tin_req_slot,
+    input [  LOGN_MAX-4:0] tin_req_word,
+    input                  tin_rd_valid,
+    input                  tout_req_valid,
+    input                  tout_req_ready,
+    input [           3:0] tout_req_slot,
+    input [  LOGN_MAX-4:0] tout_req_word,
+    input [         255:0] tout_req_wdata,
+    input [           3:0] state_reg,
+    input                  beat_valid,
+    input                  array_valid,
+    input [           4:0] array_k,
+    input                  v_valid,
+    input [           4:0] nout_reg,
+    input [           5:0] steps_reg,
+    input [           5:0] stored_reg,
+    input [           5:0] feed_tile_reg,
+    input [           5:0] feed_done_reg,
+    input [           5:0] load_tile_reg,
+    input [           2:0] shift_reg,
+    input [           5:0] rd_cnt_reg    [0:1],
+    input [           4:0] wr_cnt_reg    [0:1],
+    input [           1:0] out_free_reg
 );
 
   localparam [3:0] ST_IDLE = 4'd0;
@@ -65,15 +65,15 @@ module sm_bconv_chk #(
   // handshakes hold until accepted, unless the pass is aborted
   a_x_hold :
   assert property (x_valid && !x_ready && !abort |=> x_valid && $stable(
-    {x_write, x_addr, x_words, x_slot, x_word, x_tag}
+      {x_write, x_addr, x_words, x_slot, x_word, x_tag}
   ));
   a_tin_hold :
   assert property (tin_req_valid && !tin_req_ready && !abort |=> tin_req_valid && $stable(
-    {tin_req_slot, tin_req_word}
+      {tin_req_slot, tin_req_word}
   ));
   a_tout_hold :
   assert property (tout_req_valid && !tout_req_ready && !abort |=> tout_req_valid && $stable(
-    {tout_req_slot, tout_req_word, tout_req_wdata}
+      {tout_req_slot, tout_req_word, tout_req_wdata}
   ));
 
   // slots: input tiles in 10 and 11, output tiles in 12 and 13
@@ -151,8 +151,8 @@ module sm_bconv_chk #(
 endmodule
 
 bind sm_bconv sm_bconv_chk #(
-  .LOGN_MAX   (LOGN_MAX),
-  .L_MAX      (L_MAX),
-  .BUTTERFLIES(BUTTERFLIES),
-  .AXI_ADDR_W (AXI_ADDR_W)
+    .LOGN_MAX   (LOGN_MAX),
+    .L_MAX      (L_MAX),
+    .BUTTERFLIES(BUTTERFLIES),
+    .AXI_ADDR_W (AXI_ADDR_W)
 ) u_chk (.*);

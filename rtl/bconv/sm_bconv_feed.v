@@ -3,53 +3,53 @@
 // tags the returning data with its step. A group starts only when the output
 // FIFO has room for the words it completes and the result chain has drained.
 module sm_bconv_feed #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16,
-  // common unit parameter, no address lives here
-  /* verilator lint_off UNUSEDPARAM */
-  parameter AXI_ADDR_W = 40,
-  /* verilator lint_on UNUSEDPARAM */
-  parameter STEP_W = 6,
-  parameter M_W = 5,
-  parameter SLICE_W = 1,
-  parameter GROUP_W = 7,
-  parameter CREDITS = 16,
-  parameter CREDIT_W = 5
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16,
+    // common unit parameter, no address lives here
+    /* verilator lint_off UNUSEDPARAM */
+    parameter AXI_ADDR_W = 40,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter STEP_W = 6,
+    parameter M_W = 5,
+    parameter SLICE_W = 1,
+    parameter GROUP_W = 7,
+    parameter CREDITS = 16,
+    parameter CREDIT_W = 5
 ) (
-  input clk,
-  input rst_n,
-  input flush,
+    input clk,
+    input rst_n,
+    input flush,
 
-  // pass shape
-  input                run,
-  input [  STEP_W-1:0] cfg_steps,
-  input [     M_W-1:0] cfg_entries,
-  input [  STEP_W-1:0] cfg_gap,
-  input [LOGN_MAX-4:0] cfg_tile_words,
-  input [ GROUP_W-1:0] cfg_group_last,
+    // pass shape
+    input                run,
+    input [  STEP_W-1:0] cfg_steps,
+    input [     M_W-1:0] cfg_entries,
+    input [  STEP_W-1:0] cfg_gap,
+    input [LOGN_MAX-4:0] cfg_tile_words,
+    input [ GROUP_W-1:0] cfg_group_last,
 
-  // tile handshake with the pass control
-  input  tile_go,
-  output tile_start,
-  output tile_end,
+    // tile handshake with the pass control
+    input  tile_go,
+    output tile_start,
+    output tile_end,
 
-  // output FIFO entries freed
-  input credit_ret,
+    // output FIFO entries freed
+    input credit_ret,
 
-  // scratchpad port 6
-  output                tin_req_valid,
-  input                 tin_req_ready,
-  output [         3:0] tin_req_slot,
-  output [LOGN_MAX-4:0] tin_req_word,
+    // scratchpad port 6
+    output                tin_req_valid,
+    input                 tin_req_ready,
+    output [         3:0] tin_req_slot,
+    output [LOGN_MAX-4:0] tin_req_word,
 
-  // returning words with their step
-  output               beat_valid,
-  output [SLICE_W-1:0] beat_slice,
-  output [ STEP_W-1:0] beat_step,
-  output               beat_first,
-  output               beat_last,
-  output               busy
+    // returning words with their step
+    output               beat_valid,
+    output [SLICE_W-1:0] beat_slice,
+    output [ STEP_W-1:0] beat_step,
+    output               beat_first,
+    output               beat_last,
+    output               busy
 );
 
   // The shared definitions carry constants and helpers this module does not use.

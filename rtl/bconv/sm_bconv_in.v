@@ -5,54 +5,54 @@
 // The rounded or floored estimate of every group goes to sm_scale through a
 // small FIFO, and the products y_j go on to the processing elements.
 module sm_bconv_in #(
-  parameter LANES = 4,
-  parameter IN_MAX = 16,
-  parameter IDX_W = 4,
-  parameter STEP_W = 6,
-  parameter SLICE_W = 1,
-  parameter V_W = 36
+    parameter LANES = 4,
+    parameter IN_MAX = 16,
+    parameter IDX_W = 4,
+    parameter STEP_W = 6,
+    parameter SLICE_W = 1,
+    parameter V_W = 36
 ) (
-  input clk,
-  input rst_n,
-  input flush,
+    input clk,
+    input rst_n,
+    input flush,
 
-  // pass shape
-  input [STEP_W-1:0] cfg_n,
-  input              cfg_raw,
-  input              cfg_round,
+    // pass shape
+    input [STEP_W-1:0] cfg_n,
+    input              cfg_raw,
+    input              cfg_round,
 
-  // per-input constants from the block: pre_j, then F_j in three words
-  input             ld_valid,
-  input [IDX_W-1:0] ld_idx,
-  input [      1:0] ld_field,
-  input [     31:0] ld_data,
+    // per-input constants from the block: pre_j, then F_j in three words
+    input             ld_valid,
+    input [IDX_W-1:0] ld_idx,
+    input [      1:0] ld_field,
+    input [     31:0] ld_data,
 
-  // per-input prime table values
-  input             prime_valid,
-  input [IDX_W-1:0] prime_idx,
-  input [     31:0] prime_p,
-  input [     31:0] prime_mu,
-  input [     31:0] prime_half,
+    // per-input prime table values
+    input             prime_valid,
+    input [IDX_W-1:0] prime_idx,
+    input [     31:0] prime_p,
+    input [     31:0] prime_mu,
+    input [     31:0] prime_half,
 
-  // tile words with their step
-  input               in_valid,
-  input [SLICE_W-1:0] in_slice,
-  input [ STEP_W-1:0] in_step,
-  input               in_first,
-  input               in_last,
-  input [      255:0] in_data,
+    // tile words with their step
+    input               in_valid,
+    input [SLICE_W-1:0] in_slice,
+    input [ STEP_W-1:0] in_step,
+    input               in_first,
+    input               in_last,
+    input [      255:0] in_data,
 
-  // bus to the processing elements
-  output                bus_valid,
-  output [  STEP_W-1:0] bus_step,
-  output                bus_first,
-  output                bus_last,
-  output [LANES*32-1:0] bus_y,
+    // bus to the processing elements
+    output                bus_valid,
+    output [  STEP_W-1:0] bus_step,
+    output                bus_first,
+    output                bus_last,
+    output [LANES*32-1:0] bus_y,
 
-  // overflow estimates, one per group
-  output                 v_valid,
-  input                  v_ready,
-  output [LANES*V_W-1:0] v_data
+    // overflow estimates, one per group
+    output                 v_valid,
+    input                  v_ready,
+    output [LANES*V_W-1:0] v_data
 );
 
   localparam FLD_PRE = 2'd0;
@@ -294,20 +294,20 @@ module sm_bconv_in #(
       end
 
       sm_modmul #(
-        .TAG_W(32)
+          .TAG_W(32)
       ) u_pre (
-        .clk      (clk),
-        .rst_n    (mm_rst_n),
-        .en       (1'b1),
-        .in_valid (i1_valid_reg),
-        .in_a     (i1_u_reg[lane*32+:32]),
-        .in_b     (i1_pre_reg),
-        .in_p     (i1_p_reg),
-        .in_mu    (i1_mu_reg),
-        .in_tag   (i1_u_reg[lane*32+:32]),
-        .out_valid(mm_valid[lane]),
-        .out_r    (mm_r[lane*32+:32]),
-        .out_tag  (mm_tag[lane*32+:32])
+          .clk      (clk),
+          .rst_n    (mm_rst_n),
+          .en       (1'b1),
+          .in_valid (i1_valid_reg),
+          .in_a     (i1_u_reg[lane*32+:32]),
+          .in_b     (i1_pre_reg),
+          .in_p     (i1_p_reg),
+          .in_mu    (i1_mu_reg),
+          .in_tag   (i1_u_reg[lane*32+:32]),
+          .out_valid(mm_valid[lane]),
+          .out_r    (mm_r[lane*32+:32]),
+          .out_tag  (mm_tag[lane*32+:32])
       );
 
       // SCALE_A takes its inputs as they are
@@ -344,18 +344,18 @@ module sm_bconv_in #(
   endgenerate
 
   sm_fifo #(
-    .WIDTH     (LANES * V_W),
-    .DEPTH_LOG2(VFIFO_LOG2)
+      .WIDTH     (LANES * V_W),
+      .DEPTH_LOG2(VFIFO_LOG2)
   ) u_vfifo (
-    .clk      (clk),
-    .rst_n    (mm_rst_n),
-    .in_valid (s_done_reg),
-    .in_ready (vfifo_in_ready),
-    .in_data  (v_next),
-    .out_valid(v_valid),
-    .out_ready(v_ready),
-    .out_data (v_data),
-    .count    (vfifo_count)
+      .clk      (clk),
+      .rst_n    (mm_rst_n),
+      .in_valid (s_done_reg),
+      .in_ready (vfifo_in_ready),
+      .in_data  (v_next),
+      .out_valid(v_valid),
+      .out_ready(v_ready),
+      .out_data (v_data),
+      .count    (vfifo_count)
   );
 
   assign bus_valid = y_valid_reg;

@@ -4,32 +4,32 @@
 // At the end of a coefficient group the sum is loaded into the result chain,
 // which shifts two elements per cycle towards sm_scale.
 module sm_bconv_pe #(
-  parameter LANES  = 4,
-  parameter CONSTS = 16,
-  parameter CIDX_W = 4,
-  parameter CNT_W  = 5
+    parameter LANES  = 4,
+    parameter CONSTS = 16,
+    parameter CIDX_W = 4,
+    parameter CNT_W  = 5
 ) (
-  input clk,
-  input rst_n,
-  input flush,
+    input clk,
+    input rst_n,
+    input flush,
 
-  // constant load
-  input              ld_en,
-  input [CIDX_W-1:0] ld_idx,
-  input [      31:0] ld_data,
+    // constant load
+    input              ld_en,
+    input [CIDX_W-1:0] ld_idx,
+    input [      31:0] ld_data,
 
-  // input bus
-  input                in_valid,
-  input                in_use,
-  input                in_first,
-  input                in_last,
-  input [  CIDX_W-1:0] in_cidx,
-  input [LANES*32-1:0] in_y,
+    // input bus
+    input                in_valid,
+    input                in_use,
+    input                in_first,
+    input                in_last,
+    input [  CIDX_W-1:0] in_cidx,
+    input [LANES*32-1:0] in_y,
 
-  // result chain
-  output                        done,
-  input  [LANES*(CNT_W+62)-1:0] chain_in,
-  output [LANES*(CNT_W+62)-1:0] chain_out
+    // result chain
+    output                        done,
+    input  [LANES*(CNT_W+62)-1:0] chain_in,
+    output [LANES*(CNT_W+62)-1:0] chain_out
 );
 
   localparam PROD_W = 62;

@@ -4,46 +4,46 @@
 // to scratchpad port 7 one at a time. A pulse marks the last word of every
 // output tile.
 module sm_bconv_wr #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16,
-  // common unit parameter, no address lives here
-  /* verilator lint_off UNUSEDPARAM */
-  parameter AXI_ADDR_W = 40,
-  /* verilator lint_on UNUSEDPARAM */
-  parameter LANES = 4,
-  parameter SLICE_W = 1,
-  parameter PES = 17,
-  parameter M_W = 5,
-  parameter FIFO_LOG2 = 4,
-  parameter TILE_OUT_W = 11
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16,
+    // common unit parameter, no address lives here
+    /* verilator lint_off UNUSEDPARAM */
+    parameter AXI_ADDR_W = 40,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter LANES = 4,
+    parameter SLICE_W = 1,
+    parameter PES = 17,
+    parameter M_W = 5,
+    parameter FIFO_LOG2 = 4,
+    parameter TILE_OUT_W = 11
 ) (
-  input clk,
-  input rst_n,
-  input flush,
+    input clk,
+    input rst_n,
+    input flush,
 
-  // pass shape
-  input [       M_W-1:0] cfg_nout,
-  input [           2:0] cfg_shift,
-  input [  LOGN_MAX-9:0] cfg_tile_words_last,
-  input [TILE_OUT_W-1:0] cfg_tile_out_last,
+    // pass shape
+    input [       M_W-1:0] cfg_nout,
+    input [           2:0] cfg_shift,
+    input [  LOGN_MAX-9:0] cfg_tile_words_last,
+    input [TILE_OUT_W-1:0] cfg_tile_out_last,
 
-  // residues of outputs 2k and 2k + 1
-  input                in_valid,
-  input                in_odd,
-  input [     M_W-1:0] in_k,
-  input [LANES*32-1:0] in_res0,
-  input [LANES*32-1:0] in_res1,
+    // residues of outputs 2k and 2k + 1
+    input                in_valid,
+    input                in_odd,
+    input [     M_W-1:0] in_k,
+    input [LANES*32-1:0] in_res0,
+    input [LANES*32-1:0] in_res1,
 
-  // scratchpad port 7
-  output                tout_req_valid,
-  input                 tout_req_ready,
-  output [         3:0] tout_req_slot,
-  output [LOGN_MAX-4:0] tout_req_word,
-  output [       255:0] tout_req_wdata,
+    // scratchpad port 7
+    output                tout_req_valid,
+    input                 tout_req_ready,
+    output [         3:0] tout_req_slot,
+    output [LOGN_MAX-4:0] tout_req_word,
+    output [       255:0] tout_req_wdata,
 
-  output pop,
-  output tile_done
+    output pop,
+    output tile_done
 );
 
   // The shared definitions carry constants and helpers this module does not use.
@@ -130,18 +130,18 @@ module sm_bconv_wr #(
 
   // one entry holds the words of outputs 2k and 2k + 1
   sm_fifo #(
-    .WIDTH     (FIFO_W),
-    .DEPTH_LOG2(FIFO_LOG2)
+      .WIDTH     (FIFO_W),
+      .DEPTH_LOG2(FIFO_LOG2)
   ) u_fifo (
-    .clk      (clk),
-    .rst_n    (fifo_rst_n),
-    .in_valid (push),
-    .in_ready (fifo_in_ready),
-    .in_data  ({buf_reg, in_odd, tword_reg, in_k[K_W-1:0], data_odd, data_even}),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_entry),
-    .count    (fifo_count)
+      .clk      (clk),
+      .rst_n    (fifo_rst_n),
+      .in_valid (push),
+      .in_ready (fifo_in_ready),
+      .in_data  ({buf_reg, in_odd, tword_reg, in_k[K_W-1:0], data_odd, data_even}),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_entry),
+      .count    (fifo_count)
   );
 
   assign {out_buf, out_odd, out_tword, out_k} = out_entry[2*WORD_W+:FIFO_W-2*WORD_W];

@@ -4,47 +4,47 @@
 // The per-output constants, including e = 2^62 mod y, are set up while the
 // conversion block is loaded.
 module sm_scale #(
-  parameter LANES = 4,
-  parameter PES = 17,
-  parameter M_W = 5,
-  parameter CNT_W = 5,
-  parameter V_W = 36,
-  parameter V_SMALL_W = 5
+    parameter LANES = 4,
+    parameter PES = 17,
+    parameter M_W = 5,
+    parameter CNT_W = 5,
+    parameter V_W = 36,
+    parameter V_SMALL_W = 5
 ) (
-  input clk,
-  input rst_n,
-  input flush,
+    input clk,
+    input rst_n,
+    input flush,
 
-  input cfg_raw,
+    input cfg_raw,
 
-  // output prime constants: p and mu, then C_m
-  input           ld_valid,
-  input           ld_is_c,
-  // builds with fewer outputs use the low bits only
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [M_W-1:0] ld_m,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input [   31:0] ld_data,
-  input [   31:0] ld_mu,
+    // output prime constants: p and mu, then C_m
+    input           ld_valid,
+    input           ld_is_c,
+    // builds with fewer outputs use the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [M_W-1:0] ld_m,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [   31:0] ld_data,
+    input [   31:0] ld_mu,
 
-  // lazy sums of outputs 2k and 2k + 1 from the array
-  input                        in_valid,
-  input                        in_odd,
-  input [             M_W-1:0] in_k,
-  input [LANES*(CNT_W+62)-1:0] in_acc0,
-  input [LANES*(CNT_W+62)-1:0] in_acc1,
+    // lazy sums of outputs 2k and 2k + 1 from the array
+    input                        in_valid,
+    input                        in_odd,
+    input [             M_W-1:0] in_k,
+    input [LANES*(CNT_W+62)-1:0] in_acc0,
+    input [LANES*(CNT_W+62)-1:0] in_acc1,
 
-  // overflow estimates
-  input                  v_valid,
-  output                 v_ready,
-  input  [LANES*V_W-1:0] v_data,
+    // overflow estimates
+    input                  v_valid,
+    output                 v_ready,
+    input  [LANES*V_W-1:0] v_data,
 
-  // residues
-  output                out_valid,
-  output                out_odd,
-  output [     M_W-1:0] out_k,
-  output [LANES*32-1:0] out_res0,
-  output [LANES*32-1:0] out_res1
+    // residues
+    output                out_valid,
+    output                out_odd,
+    output [     M_W-1:0] out_k,
+    output [LANES*32-1:0] out_res0,
+    output [LANES*32-1:0] out_res1
 );
 
   localparam ACC_W = CNT_W + 62;
@@ -176,25 +176,25 @@ module sm_scale #(
   generate
     for (h = 0; h < 2; h = h + 1) begin : g_out
       sm_scale_red #(
-        .LANES    (LANES),
-        .CNT_W    (CNT_W),
-        .V_W      (V_W),
-        .V_SMALL_W(V_SMALL_W)
+          .LANES    (LANES),
+          .CNT_W    (CNT_W),
+          .V_W      (V_W),
+          .V_SMALL_W(V_SMALL_W)
       ) u_red (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .flush       (flush),
-        .cfg_raw     (cfg_raw),
-        .in_valid    (s0_valid_reg),
-        .in_acc      (s0_acc_reg[h]),
-        .in_v        (v_reg),
-        .in_p        (s0_p_reg[h]),
-        .in_mu       (s0_mu_reg[h]),
-        .in_d        (s0_d_reg[h]),
-        .in_e        (s0_e_reg[h]),
-        .in_y_minus_c(s0_y_minus_c_reg[h]),
-        .out_valid   (red_valid[h]),
-        .out_res     (red_res[h])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .flush       (flush),
+          .cfg_raw     (cfg_raw),
+          .in_valid    (s0_valid_reg),
+          .in_acc      (s0_acc_reg[h]),
+          .in_v        (v_reg),
+          .in_p        (s0_p_reg[h]),
+          .in_mu       (s0_mu_reg[h]),
+          .in_d        (s0_d_reg[h]),
+          .in_e        (s0_e_reg[h]),
+          .in_y_minus_c(s0_y_minus_c_reg[h]),
+          .out_valid   (red_valid[h]),
+          .out_res     (red_res[h])
       );
     end
   endgenerate

@@ -4,29 +4,29 @@
 // mu = floor(2^62 / y) then leaves a remainder below 3y, which the last stage
 // brings into [0, y).
 module sm_scale_red #(
-  parameter LANES = 4,
-  parameter CNT_W = 5,
-  parameter V_W = 36,
-  parameter V_SMALL_W = 5
+    parameter LANES = 4,
+    parameter CNT_W = 5,
+    parameter V_W = 36,
+    parameter V_SMALL_W = 5
 ) (
-  input clk,
-  input rst_n,
-  input flush,
+    input clk,
+    input rst_n,
+    input flush,
 
-  input cfg_raw,
+    input cfg_raw,
 
-  // sums, estimates and constants of the output prime
-  input                        in_valid,
-  input [LANES*(CNT_W+62)-1:0] in_acc,
-  input [       LANES*V_W-1:0] in_v,
-  input [                31:0] in_p,
-  input [                31:0] in_mu,
-  input [                29:0] in_d,
-  input [                31:0] in_e,
-  input [                31:0] in_y_minus_c,
+    // sums, estimates and constants of the output prime
+    input                        in_valid,
+    input [LANES*(CNT_W+62)-1:0] in_acc,
+    input [       LANES*V_W-1:0] in_v,
+    input [                31:0] in_p,
+    input [                31:0] in_mu,
+    input [                29:0] in_d,
+    input [                31:0] in_e,
+    input [                31:0] in_y_minus_c,
 
-  output                out_valid,
-  output [LANES*32-1:0] out_res
+    output                out_valid,
+    output [LANES*32-1:0] out_res
 );
 
   localparam ACC_W = CNT_W + 62;

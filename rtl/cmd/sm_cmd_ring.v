@@ -5,71 +5,71 @@
 // stops the engine as FATAL until FATAL_CLEAR, which writes the same record to
 // the same slot again.
 module sm_cmd_ring #(
-  parameter BUTTERFLIES = 16,
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter AXI_ADDR_W = 40
+    parameter BUTTERFLIES = 16,
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter AXI_ADDR_W = 40
 ) (
-  input clk,
-  input rst_n,
+    input clk,
+    input rst_n,
 
-  // ring configuration from the register block
-  input                  enable,
-  input                  resume,
-  input                  fatal_clear,
-  input [AXI_ADDR_W-1:0] cmd_base,
-  input [          11:0] cmd_mask,
-  input [          11:0] cmd_tail,
-  input [AXI_ADDR_W-1:0] cpl_base,
-  input [          11:0] cpl_mask,
-  input [          11:0] cpl_head,
+    // ring configuration from the register block
+    input                  enable,
+    input                  resume,
+    input                  fatal_clear,
+    input [AXI_ADDR_W-1:0] cmd_base,
+    input [          11:0] cmd_mask,
+    input [          11:0] cmd_tail,
+    input [AXI_ADDR_W-1:0] cpl_base,
+    input [          11:0] cpl_mask,
+    input [          11:0] cpl_head,
 
-  // ring state
-  output [11:0] cmd_head,
-  output [11:0] cpl_tail,
-  output        active,
-  output        running,
-  output        halted,
-  output        fatal,
-  output        irq_record,
-  output        irq_halt,
-  output        irq_fatal,
+    // ring state
+    output [11:0] cmd_head,
+    output [11:0] cpl_tail,
+    output        active,
+    output        running,
+    output        halted,
+    output        fatal,
+    output        irq_record,
+    output        irq_halt,
+    output        irq_fatal,
 
-  // descriptor fetch and record write
-  output                  d_rd_valid,
-  input                   d_rd_ready,
-  output [AXI_ADDR_W-1:0] d_rd_addr,
-  input                   d_rdata_valid,
-  // reserved descriptor bytes and address bits above AXI_ADDR_W are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  [         255:0] d_rdata,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input                   d_rd_done,
-  input                   d_rd_err,
-  output                  d_wr_valid,
-  input                   d_wr_ready,
-  output [AXI_ADDR_W-1:0] d_wr_addr,
-  output [         255:0] d_wr_data,
-  input                   d_wr_done,
-  input                   d_wr_err,
-  output                  dma_err_clear,
-  input                   dma_err_valid,
-  input  [AXI_ADDR_W-1:0] dma_err_addr,
-  input  [           1:0] dma_err_resp,
-  input                   dma_err_write,
+    // descriptor fetch and record write
+    output                  d_rd_valid,
+    input                   d_rd_ready,
+    output [AXI_ADDR_W-1:0] d_rd_addr,
+    input                   d_rdata_valid,
+    // reserved descriptor bytes and address bits above AXI_ADDR_W are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [         255:0] d_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input                   d_rd_done,
+    input                   d_rd_err,
+    output                  d_wr_valid,
+    input                   d_wr_ready,
+    output [AXI_ADDR_W-1:0] d_wr_addr,
+    output [         255:0] d_wr_data,
+    input                   d_wr_done,
+    input                   d_wr_err,
+    output                  dma_err_clear,
+    input                   dma_err_valid,
+    input  [AXI_ADDR_W-1:0] dma_err_addr,
+    input  [           1:0] dma_err_resp,
+    input                   dma_err_write,
 
-  // command to sm_seq
-  output                  cmd_valid,
-  input                   cmd_ready,
-  output [           7:0] cmd_opcode,
-  output [           2:0] cmd_set,
-  output [AXI_ADDR_W-1:0] cmd_addr_a,
-  output [AXI_ADDR_W-1:0] cmd_addr_b,
-  output [AXI_ADDR_W-1:0] cmd_addr_key,
-  output [AXI_ADDR_W-1:0] cmd_addr_out,
-  input                   cpl_valid,
-  output                  cpl_ready,
-  input  [           1:0] cpl_status
+    // command to sm_seq
+    output                  cmd_valid,
+    input                   cmd_ready,
+    output [           7:0] cmd_opcode,
+    output [           2:0] cmd_set,
+    output [AXI_ADDR_W-1:0] cmd_addr_a,
+    output [AXI_ADDR_W-1:0] cmd_addr_b,
+    output [AXI_ADDR_W-1:0] cmd_addr_key,
+    output [AXI_ADDR_W-1:0] cmd_addr_out,
+    input                   cpl_valid,
+    output                  cpl_ready,
+    input  [           1:0] cpl_status
 );
 
   // The shared definitions carry constants and helpers this unit does not use.

@@ -4,20 +4,20 @@
 // parallel, so no stage holds a multiply followed by a carry-propagate add.
 // x must be below 2^(2 P_W); 2^(P_W-1) < p < 2^P_W and mu = floor(2^(2 P_W)/p).
 module sm_modred #(
-  parameter P_W = 31,
-  parameter TAG_W = 1
+    parameter P_W   = 31,
+    parameter TAG_W = 1
 ) (
-  input                  clk,
-  input                  rst_n,
-  input                  en,
-  input                  in_valid,
-  input  [2*P_W-1:0]     in_x,
-  input  [P_W:0]         in_p,
-  input  [P_W:0]         in_mu,
-  input  [TAG_W-1:0]     in_tag,
-  output                 out_valid,
-  output [P_W:0]         out_r,
-  output [TAG_W-1:0]     out_tag
+    input              clk,
+    input              rst_n,
+    input              en,
+    input              in_valid,
+    input  [2*P_W-1:0] in_x,
+    input  [    P_W:0] in_p,
+    input  [    P_W:0] in_mu,
+    input  [TAG_W-1:0] in_tag,
+    output             out_valid,
+    output [    P_W:0] out_r,
+    output [TAG_W-1:0] out_tag
 );
 
   localparam D_W = P_W + 1;
@@ -25,34 +25,34 @@ module sm_modred #(
   localparam R_W = P_W + 3;
 
   // stage 2: quotient estimate
-  reg              s2_valid_reg;
-  reg [D_W-1:0]    s2_qhat_reg;
-  reg [R_W-1:0]    s2_x_reg;
-  reg [D_W-1:0]    s2_p_reg;
-  reg [TAG_W-1:0]  s2_tag_reg;
+  reg s2_valid_reg;
+  reg [D_W-1:0] s2_qhat_reg;
+  reg [R_W-1:0] s2_x_reg;
+  reg [D_W-1:0] s2_p_reg;
+  reg [TAG_W-1:0] s2_tag_reg;
 
   // stage 3: low bits of qhat * p
-  reg              s3_valid_reg;
-  reg [R_W-1:0]    s3_qp_reg;
-  reg [R_W-1:0]    s3_x_reg;
-  reg [D_W-1:0]    s3_p_reg;
-  reg [TAG_W-1:0]  s3_tag_reg;
+  reg s3_valid_reg;
+  reg [R_W-1:0] s3_qp_reg;
+  reg [R_W-1:0] s3_x_reg;
+  reg [D_W-1:0] s3_p_reg;
+  reg [TAG_W-1:0] s3_tag_reg;
 
   // stage 4: subtract and correct
-  reg              s4_valid_reg;
-  reg [D_W-1:0]    s4_r_reg;
-  reg [TAG_W-1:0]  s4_tag_reg;
+  reg s4_valid_reg;
+  reg [D_W-1:0] s4_r_reg;
+  reg [TAG_W-1:0] s4_tag_reg;
 
   wire [D_W-1:0] s2_x_top = in_x[2*P_W-1:P_W-1];
 
   // Only the upper half of the quotient product and the lower R_W bits of
   // qhat*p are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [X_W-1:0] s2_q_full  = {{D_W{1'b0}}, s2_x_top} * {{D_W{1'b0}}, in_mu};
+  wire [X_W-1:0] s2_q_full = {{D_W{1'b0}}, s2_x_top} * {{D_W{1'b0}}, in_mu};
   wire [X_W-1:0] s3_qp_full = {{D_W{1'b0}}, s2_qhat_reg} * {{D_W{1'b0}}, s2_p_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [R_W-1:0] s4_p1 = {{(R_W-D_W){1'b0}}, s3_p_reg};
+  wire [R_W-1:0] s4_p1 = {{(R_W - D_W) {1'b0}}, s3_p_reg};
   wire [R_W-1:0] s4_p2 = {s4_p1[R_W-2:0], 1'b0};
 
   // r lies in [0, 3p), so r itself never needs its top bits

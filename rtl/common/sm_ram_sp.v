@@ -6,16 +6,16 @@
 // tiles. Read data is then defined after a read and while the RAM stays idle,
 // but not after a write, which no client samples.
 module sm_ram_sp #(
-  parameter WIDTH = 256,
-  parameter DEPTH = 1024,
-  parameter ADDR_W = 10
+    parameter WIDTH  = 256,
+    parameter DEPTH  = 1024,
+    parameter ADDR_W = 10
 ) (
-  input                   clk,
-  input                   en,
-  input                   we,
-  input      [ADDR_W-1:0] addr,
-  input      [WIDTH-1:0]  wdata,
-  output reg [WIDTH-1:0]  rdata
+    input                   clk,
+    input                   en,
+    input                   we,
+    input      [ADDR_W-1:0] addr,
+    input      [ WIDTH-1:0] wdata,
+    output reg [ WIDTH-1:0] rdata
 );
 
 `ifdef SM_ASAP7_MACROS
@@ -90,9 +90,19 @@ module sm_ram_sp #(
     begin
       best = 0;
       for (kind = 1; kind < KINDS; kind = kind + 1) begin
-        if (tile_count(kind, width, depth) < tile_count(best, width, depth) ||
-            (tile_count(kind, width, depth) == tile_count(best, width, depth) &&
-             macro_area(kind) < macro_area(best))) begin
+        if (tile_count(
+                kind, width, depth
+            ) < tile_count(
+                best, width, depth
+            ) || (tile_count(
+                kind, width, depth
+            ) == tile_count(
+                best, width, depth
+            ) && macro_area(
+                kind
+            ) < macro_area(
+                best
+            ))) begin
           best = kind;
         end
       end
@@ -111,12 +121,12 @@ module sm_ram_sp #(
   // address split and padded write data
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MACRO_AW+ADDR_W-1:0] addr_ext = {{MACRO_AW{1'b0}}, addr};
-  wire [PAD_W+WIDTH-1:0]     wdata_ext = {{PAD_W{1'b0}}, wdata};
-  wire [ROWS*PAD_W-1:0]      rdata_all;
+  wire [    PAD_W+WIDTH-1:0] wdata_ext = {{PAD_W{1'b0}}, wdata};
+  wire [     ROWS*PAD_W-1:0] rdata_all;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MACRO_AW-1:0]        macro_addr = addr_ext[MACRO_AW-1:0];
-  wire [PAD_W-1:0]           macro_wdata = wdata_ext[PAD_W-1:0];
-  wire [ROW_W-1:0]           row;
+  wire [       MACRO_AW-1:0] macro_addr = addr_ext[MACRO_AW-1:0];
+  wire [          PAD_W-1:0] macro_wdata = wdata_ext[PAD_W-1:0];
+  wire [          ROW_W-1:0] row;
 
   generate
     if (ADDR_W > MACRO_AW) begin : g_rows
@@ -150,57 +160,57 @@ module sm_ram_sp #(
       for (c = 0; c < COLS; c = c + 1) begin : g_col
         if (KIND == K_256X256) begin : g_m
           fakeram7_256x256 u_macro (
-            .clk    (clk),
-            .ce_in  (row_ce),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
           );
         end else if (KIND == K_64X256) begin : g_m
           fakeram7_64x256 u_macro (
-            .clk    (clk),
-            .ce_in  (row_ce),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
           );
         end else if (KIND == K_256X128) begin : g_m
           fakeram_256x128 u_macro (
-            .clk    (clk),
-            .ce_in  (row_ce),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
           );
         end else if (KIND == K_256X64) begin : g_m
           fakeram_256x64 u_macro (
-            .clk    (clk),
-            .ce_in  (row_ce),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
           );
         end else if (KIND == K_256X32) begin : g_m
           fakeram7_256x32 u_macro (
-            .clk    (clk),
-            .ce_in  (row_ce),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
           );
         end else begin : g_m
           fakeram7_2048x39 u_macro (
-            .clk    (clk),
-            .ce_in  (row_ce),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[c*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_all[r*PAD_W+c*MACRO_W+:MACRO_W])
           );
         end
       end
@@ -209,7 +219,7 @@ module sm_ram_sp #(
 
 `else
 
-  reg [WIDTH-1:0] mem_reg [0:DEPTH-1];
+  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
 
   always @(posedge clk) begin
     if (en) begin

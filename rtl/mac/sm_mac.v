@@ -6,45 +6,45 @@
 // We run one pass at a time, so the next one is accepted once the previous is
 // done and the datapath is empty.
 module sm_mac #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16,
-  // common unit parameter, no address lives here
-  /* verilator lint_off UNUSEDPARAM */
-  parameter AXI_ADDR_W = 40
-  /* verilator lint_on UNUSEDPARAM */
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16,
+    // common unit parameter, no address lives here
+    /* verilator lint_off UNUSEDPARAM */
+    parameter AXI_ADDR_W = 40
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-  input clk,
-  input rst_n,
+    input clk,
+    input rst_n,
 
-  // pass queue head from sm_seq
-  input            pass_valid,
-  output           pass_ready,
-  input  [    1:0] pass_op,
-  input  [8*4-1:0] pass_slots,
-  input  [    1:0] pass_ndig,
-  input            pass_acc_in,
-  input  [    4:0] pass_logn,
-  input  [   31:0] pass_p,
-  input  [   31:0] pass_mu,
-  input  [   31:0] pass_half_p,
-  input  [   31:0] pass_p_inv,
-  output           pass_done,
-  // port name fixed by the top level
-  /* verilator lint_off SYMRSVDWORD */
-  input            abort,
-  /* verilator lint_on SYMRSVDWORD */
-  output           idle,
+    // pass queue head from sm_seq
+    input            pass_valid,
+    output           pass_ready,
+    input  [    1:0] pass_op,
+    input  [8*4-1:0] pass_slots,
+    input  [    1:0] pass_ndig,
+    input            pass_acc_in,
+    input  [    4:0] pass_logn,
+    input  [   31:0] pass_p,
+    input  [   31:0] pass_mu,
+    input  [   31:0] pass_half_p,
+    input  [   31:0] pass_p_inv,
+    output           pass_done,
+    // port name fixed by the top level
+    /* verilator lint_off SYMRSVDWORD */
+    input            abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output           idle,
 
-  // scratchpad client ports 2 to 5
-  output [               3:0] sp_req_valid,
-  input  [               3:0] sp_req_ready,
-  output [               3:0] sp_req_write,
-  output [           4*4-1:0] sp_req_slot,
-  output [4*(LOGN_MAX-3)-1:0] sp_req_word,
-  output [         4*256-1:0] sp_req_wdata,
-  input  [               3:0] sp_rd_valid,
-  input  [         4*256-1:0] sp_rd_data
+    // scratchpad client ports 2 to 5
+    output [               3:0] sp_req_valid,
+    input  [               3:0] sp_req_ready,
+    output [               3:0] sp_req_write,
+    output [           4*4-1:0] sp_req_slot,
+    output [4*(LOGN_MAX-3)-1:0] sp_req_word,
+    output [         4*256-1:0] sp_req_wdata,
+    input  [               3:0] sp_rd_valid,
+    input  [         4*256-1:0] sp_rd_data
 );
 
   // The shared definitions carry constants and helpers this unit does not use.
@@ -191,73 +191,73 @@ module sm_mac #(
   generate
     for (gq = 0; gq < PORTS; gq = gq + 1) begin : g_port
       sm_mac_port #(
-        .LOGN_MAX   (LOGN_MAX),
-        .L_MAX      (L_MAX),
-        .BUTTERFLIES(BUTTERFLIES)
+          .LOGN_MAX   (LOGN_MAX),
+          .L_MAX      (L_MAX),
+          .BUTTERFLIES(BUTTERFLIES)
       ) u_port (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .flush       (flush),
-        .stop        (abort),
-        .start       (start_reg),
-        .rd_steps    (rd_steps[gq]),
-        .rd_slot0    (rd_slot0[gq]),
-        .rd_slot1    (rd_slot1[gq]),
-        .last_word   (last_word_reg),
-        .wr_valid    (wr_valid[gq]),
-        .wr_ready    (wr_ready[gq]),
-        .wr_slot     (wr_slot[gq*SLOT_W+:SLOT_W]),
-        .wr_word     (wr_word[gq*WIDX_W+:WIDX_W]),
-        .wr_data     (wr_data[gq*WORD_W+:WORD_W]),
-        .rsp_valid   (rsp_valid[gq]),
-        .rsp_pop     (rsp_pop[gq]),
-        .rsp_data    (rsp_data[gq*WORD_W+:WORD_W]),
-        .sp_req_valid(sp_req_valid[gq]),
-        .sp_req_ready(sp_req_ready[gq]),
-        .sp_req_write(sp_req_write[gq]),
-        .sp_req_slot (sp_req_slot[gq*SLOT_W+:SLOT_W]),
-        .sp_req_word (sp_req_word[gq*WIDX_W+:WIDX_W]),
-        .sp_req_wdata(sp_req_wdata[gq*WORD_W+:WORD_W]),
-        .sp_rd_valid (sp_rd_valid[gq]),
-        .sp_rd_data  (sp_rd_data[gq*WORD_W+:WORD_W]),
-        .wr_accepted (port_wr_accepted[gq]),
-        .busy        (port_busy[gq])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .flush       (flush),
+          .stop        (abort),
+          .start       (start_reg),
+          .rd_steps    (rd_steps[gq]),
+          .rd_slot0    (rd_slot0[gq]),
+          .rd_slot1    (rd_slot1[gq]),
+          .last_word   (last_word_reg),
+          .wr_valid    (wr_valid[gq]),
+          .wr_ready    (wr_ready[gq]),
+          .wr_slot     (wr_slot[gq*SLOT_W+:SLOT_W]),
+          .wr_word     (wr_word[gq*WIDX_W+:WIDX_W]),
+          .wr_data     (wr_data[gq*WORD_W+:WORD_W]),
+          .rsp_valid   (rsp_valid[gq]),
+          .rsp_pop     (rsp_pop[gq]),
+          .rsp_data    (rsp_data[gq*WORD_W+:WORD_W]),
+          .sp_req_valid(sp_req_valid[gq]),
+          .sp_req_ready(sp_req_ready[gq]),
+          .sp_req_write(sp_req_write[gq]),
+          .sp_req_slot (sp_req_slot[gq*SLOT_W+:SLOT_W]),
+          .sp_req_word (sp_req_word[gq*WIDX_W+:WIDX_W]),
+          .sp_req_wdata(sp_req_wdata[gq*WORD_W+:WORD_W]),
+          .sp_rd_valid (sp_rd_valid[gq]),
+          .sp_rd_data  (sp_rd_data[gq*WORD_W+:WORD_W]),
+          .wr_accepted (port_wr_accepted[gq]),
+          .busy        (port_busy[gq])
       );
     end
   endgenerate
 
   sm_mac_core #(
-    .LOGN_MAX   (LOGN_MAX),
-    .L_MAX      (L_MAX),
-    .BUTTERFLIES(BUTTERFLIES)
+      .LOGN_MAX   (LOGN_MAX),
+      .L_MAX      (L_MAX),
+      .BUTTERFLIES(BUTTERFLIES)
   ) u_core (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .run       (active_reg && !abort),
-    .start     (start_reg),
-    .op        (op_reg),
-    .acc_in    (acc_in_reg),
-    .two_digits(two_digits_reg),
-    .two_steps (two_steps),
-    .need0     (need0),
-    .need1     (need1),
-    .slots     (slots_reg),
-    .p         (p_reg),
-    .mu        (mu_reg),
-    .half_p    (half_p_reg),
-    .p_inv     (p_inv_reg),
-    .c32       (c32_reg),
-    .p2        (p2_reg),
-    .p3        (p3_reg),
-    .rsp_valid (rsp_valid),
-    .rsp_data  (rsp_data),
-    .rsp_pop   (rsp_pop),
-    .wr_valid  (wr_valid),
-    .wr_ready  (wr_ready),
-    .wr_slot   (wr_slot),
-    .wr_word   (wr_word),
-    .wr_data   (wr_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .run       (active_reg && !abort),
+      .start     (start_reg),
+      .op        (op_reg),
+      .acc_in    (acc_in_reg),
+      .two_digits(two_digits_reg),
+      .two_steps (two_steps),
+      .need0     (need0),
+      .need1     (need1),
+      .slots     (slots_reg),
+      .p         (p_reg),
+      .mu        (mu_reg),
+      .half_p    (half_p_reg),
+      .p_inv     (p_inv_reg),
+      .c32       (c32_reg),
+      .p2        (p2_reg),
+      .p3        (p3_reg),
+      .rsp_valid (rsp_valid),
+      .rsp_data  (rsp_data),
+      .rsp_pop   (rsp_pop),
+      .wr_valid  (wr_valid),
+      .wr_ready  (wr_ready),
+      .wr_slot   (wr_slot),
+      .wr_word   (wr_word),
+      .wr_data   (wr_data)
   );
 
   assign pass_ready = !active_reg && !abort;

@@ -1,33 +1,33 @@
 // Assertions for sm_mac, bound into every instance.
 module sm_mac_chk #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16
 ) (
-  input                      clk,
-  input                      rst_n,
-  input                      pass_valid,
-  input                      pass_ready,
-  input [               1:0] pass_op,
-  input [              31:0] pass_slots,
-  input [               1:0] pass_ndig,
-  input                      pass_acc_in,
-  input [               4:0] pass_logn,
-  input [              31:0] pass_p,
-  input [              31:0] pass_mu,
-  input [              31:0] pass_half_p,
-  input [              31:0] pass_p_inv,
-  input                      pass_done,
-  input                      abort,
-  input                      idle,
-  input [               3:0] sp_req_valid,
-  input [               3:0] sp_req_ready,
-  input [               3:0] sp_req_write,
-  input [           4*4-1:0] sp_req_slot,
-  input [4*(LOGN_MAX-3)-1:0] sp_req_word,
-  input [         4*256-1:0] sp_req_wdata,
-  input                      active_reg,
-  input [               3:0] port_wr_accepted
+    input                      clk,
+    input                      rst_n,
+    input                      pass_valid,
+    input                      pass_ready,
+    input [               1:0] pass_op,
+    input [              31:0] pass_slots,
+    input [               1:0] pass_ndig,
+    input                      pass_acc_in,
+    input [               4:0] pass_logn,
+    input [              31:0] pass_p,
+    input [              31:0] pass_mu,
+    input [              31:0] pass_half_p,
+    input [              31:0] pass_p_inv,
+    input                      pass_done,
+    input                      abort,
+    input                      idle,
+    input [               3:0] sp_req_valid,
+    input [               3:0] sp_req_ready,
+    input [               3:0] sp_req_write,
+    input [           4*4-1:0] sp_req_slot,
+    input [4*(LOGN_MAX-3)-1:0] sp_req_word,
+    input [         4*256-1:0] sp_req_wdata,
+    input                      active_reg,
+    input [               3:0] port_wr_accepted
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -43,23 +43,23 @@ module sm_mac_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     pass_valid && !pass_ready && !abort |=> abort ||
       (pass_valid && $stable(
-    pass_op
+      pass_op
   ) && $stable(
-    pass_slots
+      pass_slots
   ) && $stable(
-    pass_ndig
+      pass_ndig
   ) && $stable(
-    pass_acc_in
+      pass_acc_in
   ) && $stable(
-    pass_logn
+      pass_logn
   ) && $stable(
-    pass_p
+      pass_p
   ) && $stable(
-    pass_mu
+      pass_mu
   ) && $stable(
-    pass_half_p
+      pass_half_p
   ) && $stable(
-    pass_p_inv
+      pass_p_inv
   )));
 
   a_pass_fields :
@@ -80,7 +80,7 @@ module sm_mac_chk #(
 
   a_done_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) pass_done |-> $past(
-    active_reg && port_wr_accepted != 4'b0000
+      active_reg && port_wr_accepted != 4'b0000
   ));
 
   a_idle_quiet :
@@ -96,13 +96,13 @@ module sm_mac_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
         sp_req_valid[gq] && !sp_req_ready[gq] |=>
           sp_req_valid[gq] && $stable(
-        sp_req_write[gq]
+          sp_req_write[gq]
       ) && $stable(
-        sp_req_slot[gq*SLOT_W+:SLOT_W]
+          sp_req_slot[gq*SLOT_W+:SLOT_W]
       ) && $stable(
-        sp_req_word[gq*WIDX_W+:WIDX_W]
+          sp_req_word[gq*WIDX_W+:WIDX_W]
       ) && $stable(
-        sp_req_wdata[gq*WORD_W+:WORD_W]
+          sp_req_wdata[gq*WORD_W+:WORD_W]
       ));
     end
   endgenerate
@@ -110,32 +110,32 @@ module sm_mac_chk #(
 endmodule
 
 bind sm_mac sm_mac_chk #(
-  .LOGN_MAX   (LOGN_MAX),
-  .L_MAX      (L_MAX),
-  .BUTTERFLIES(BUTTERFLIES)
+    .LOGN_MAX   (LOGN_MAX),
+    .L_MAX      (L_MAX),
+    .BUTTERFLIES(BUTTERFLIES)
 ) u_sm_mac_chk (
-  .clk             (clk),
-  .rst_n           (rst_n),
-  .pass_valid      (pass_valid),
-  .pass_ready      (pass_ready),
-  .pass_op         (pass_op),
-  .pass_slots      (pass_slots),
-  .pass_ndig       (pass_ndig),
-  .pass_acc_in     (pass_acc_in),
-  .pass_logn       (pass_logn),
-  .pass_p          (pass_p),
-  .pass_mu         (pass_mu),
-  .pass_half_p     (pass_half_p),
-  .pass_p_inv      (pass_p_inv),
-  .pass_done       (pass_done),
-  .abort           (abort),
-  .idle            (idle),
-  .sp_req_valid    (sp_req_valid),
-  .sp_req_ready    (sp_req_ready),
-  .sp_req_write    (sp_req_write),
-  .sp_req_slot     (sp_req_slot),
-  .sp_req_word     (sp_req_word),
-  .sp_req_wdata    (sp_req_wdata),
-  .active_reg      (active_reg),
-  .port_wr_accepted(port_wr_accepted)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pass_valid      (pass_valid),
+    .pass_ready      (pass_ready),
+    .pass_op         (pass_op),
+    .pass_slots      (pass_slots),
+    .pass_ndig       (pass_ndig),
+    .pass_acc_in     (pass_acc_in),
+    .pass_logn       (pass_logn),
+    .pass_p          (pass_p),
+    .pass_mu         (pass_mu),
+    .pass_half_p     (pass_half_p),
+    .pass_p_inv      (pass_p_inv),
+    .pass_done       (pass_done),
+    .abort           (abort),
+    .idle            (idle),
+    .sp_req_valid    (sp_req_valid),
+    .sp_req_ready    (sp_req_ready),
+    .sp_req_write    (sp_req_write),
+    .sp_req_slot     (sp_req_slot),
+    .sp_req_word     (sp_req_word),
+    .sp_req_wdata    (sp_req_wdata),
+    .active_reg      (active_reg),
+    .port_wr_accepted(port_wr_accepted)
 );

@@ -4,46 +4,46 @@
 // enable advances every stage. It drops only when a finished word meets an
 // output buffer that still holds writes the port queues cannot take.
 module sm_mac_core #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16
 ) (
-  input clk,
-  input rst_n,
-  input flush,
+    input clk,
+    input rst_n,
+    input flush,
 
-  // pass configuration, stable while the pass runs
-  input        run,
-  input        start,
-  input [ 1:0] op,
-  input        acc_in,
-  input        two_digits,
-  input        two_steps,
-  input [ 3:0] need0,
-  input [ 3:0] need1,
-  // nibbles 4 and 5 name read slots only
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [31:0] slots,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input [31:0] p,
-  input [31:0] mu,
-  input [31:0] half_p,
-  input [31:0] p_inv,
-  input [31:0] c32,
-  input [33:0] p2,
-  input [33:0] p3,
+    // pass configuration, stable while the pass runs
+    input        run,
+    input        start,
+    input [ 1:0] op,
+    input        acc_in,
+    input        two_digits,
+    input        two_steps,
+    input [ 3:0] need0,
+    input [ 3:0] need1,
+    // nibbles 4 and 5 name read slots only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [31:0] slots,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [31:0] p,
+    input [31:0] mu,
+    input [31:0] half_p,
+    input [31:0] p_inv,
+    input [31:0] c32,
+    input [33:0] p2,
+    input [33:0] p3,
 
-  // operands from the port queues
-  input  [      3:0] rsp_valid,
-  input  [4*256-1:0] rsp_data,
-  output [      3:0] rsp_pop,
+    // operands from the port queues
+    input  [      3:0] rsp_valid,
+    input  [4*256-1:0] rsp_data,
+    output [      3:0] rsp_pop,
 
-  // results into the port write queues
-  output [               3:0] wr_valid,
-  input  [               3:0] wr_ready,
-  output [           4*4-1:0] wr_slot,
-  output [4*(LOGN_MAX-3)-1:0] wr_word,
-  output [         4*256-1:0] wr_data
+    // results into the port write queues
+    output [               3:0] wr_valid,
+    input  [               3:0] wr_ready,
+    output [           4*4-1:0] wr_slot,
+    output [4*(LOGN_MAX-3)-1:0] wr_word,
+    output [         4*256-1:0] wr_data
 );
 
   // The shared definitions carry constants and helpers this unit does not use.
@@ -214,11 +214,11 @@ module sm_mac_core #(
   always @(*) begin
     for (k = 0; k < WORD_COEFS; k = k + 1) begin
       s1_sum_a_next[k*COEF_W+:COEF_W] =
-        mod_add(b0_data_reg[0][k*COEF_W+:COEF_W], b0_data_reg[1][k*COEF_W+:COEF_W], p);
+          mod_add(b0_data_reg[0][k*COEF_W+:COEF_W], b0_data_reg[1][k*COEF_W+:COEF_W], p);
       s1_sum_b_next[k*COEF_W+:COEF_W] =
-        mod_add(b0_data_reg[2][k*COEF_W+:COEF_W], b0_data_reg[3][k*COEF_W+:COEF_W], p);
+          mod_add(b0_data_reg[2][k*COEF_W+:COEF_W], b0_data_reg[3][k*COEF_W+:COEF_W], p);
       s1_first_next[k*COEF_W+:COEF_W] = op_finish ?
-        mod_add(b0_data_reg[0][k*COEF_W+:COEF_W], half_p, p) : b0_data_reg[0][k*COEF_W+:COEF_W];
+          mod_add(b0_data_reg[0][k*COEF_W+:COEF_W], half_p, p) : b0_data_reg[0][k*COEF_W+:COEF_W];
     end
 
     for (g = 0; g < RAW_GROUPS; g = g + 1) begin
@@ -285,8 +285,8 @@ module sm_mac_core #(
   always @(*) begin
     for (k = 0; k < WORD_COEFS; k = k + 1) begin
       s2_first_next[k*COEF_W+:COEF_W] = op_finish ?
-        mod_sub(s1_x_reg[0][k*COEF_W+:COEF_W], s1_x_reg[1][k*COEF_W+:COEF_W], p) :
-        s1_x_reg[0][k*COEF_W+:COEF_W];
+          mod_sub(s1_x_reg[0][k*COEF_W+:COEF_W], s1_x_reg[1][k*COEF_W+:COEF_W], p) :
+          s1_x_reg[0][k*COEF_W+:COEF_W];
     end
 
     for (s = 0; s < 2; s = s + 1) begin
@@ -456,20 +456,20 @@ module sm_mac_core #(
         wire [TAG_W-1:0] lane_tag;
 
         sm_modmul #(
-          .TAG_W(TAG_W)
+            .TAG_W(TAG_W)
         ) u_modmul (
-          .clk      (clk),
-          .rst_n    (core_rst_n),
-          .en       (en),
-          .in_valid (mul_valid_reg[gg]),
-          .in_a     (mul_a_reg[gg][gk*COEF_W+:COEF_W]),
-          .in_b     (mul_b_reg[gg][gk*COEF_W+:COEF_W]),
-          .in_p     (p),
-          .in_mu    (mu),
-          .in_tag   (mul_tag_reg[gg]),
-          .out_valid(lane_valid),
-          .out_r    (mm_r[gg*WORD_W+gk*COEF_W+:COEF_W]),
-          .out_tag  (lane_tag)
+            .clk      (clk),
+            .rst_n    (core_rst_n),
+            .en       (en),
+            .in_valid (mul_valid_reg[gg]),
+            .in_a     (mul_a_reg[gg][gk*COEF_W+:COEF_W]),
+            .in_b     (mul_b_reg[gg][gk*COEF_W+:COEF_W]),
+            .in_p     (p),
+            .in_mu    (mu),
+            .in_tag   (mul_tag_reg[gg]),
+            .out_valid(lane_valid),
+            .out_r    (mm_r[gg*WORD_W+gk*COEF_W+:COEF_W]),
+            .out_tag  (lane_tag)
         );
 
         // every lane of a group carries the same valid and tag, so lane 0
@@ -513,10 +513,10 @@ module sm_mac_core #(
   always @(*) begin
     for (k = 0; k < WORD_COEFS; k = k + 1) begin
       q0_next[k*COEF_W+:COEF_W] = op_tensor ? prod_reg[0][k*COEF_W+:COEF_W] :
-        mod_add(prod_reg[0][k*COEF_W+:COEF_W], side_a_reg[SIDE_STAGES][k*COEF_W+:COEF_W], p);
+          mod_add(prod_reg[0][k*COEF_W+:COEF_W], side_a_reg[SIDE_STAGES][k*COEF_W+:COEF_W], p);
       q1_next[k*COEF_W+:COEF_W] = op_tensor ?
-        mod_sub(prod_reg[2][k*COEF_W+:COEF_W], prod_reg[0][k*COEF_W+:COEF_W], p) :
-        mod_add(prod_reg[1][k*COEF_W+:COEF_W], side_b_reg[SIDE_STAGES][k*COEF_W+:COEF_W], p);
+          mod_sub(prod_reg[2][k*COEF_W+:COEF_W], prod_reg[0][k*COEF_W+:COEF_W], p) :
+          mod_add(prod_reg[1][k*COEF_W+:COEF_W], side_b_reg[SIDE_STAGES][k*COEF_W+:COEF_W], p);
     end
   end
 
@@ -555,7 +555,7 @@ module sm_mac_core #(
   always @(*) begin
     for (k = 0; k < WORD_COEFS; k = k + 1) begin
       c1_next[k*COEF_W+:COEF_W] =
-        mod_sub(p1_q_reg[1][k*COEF_W+:COEF_W], p1_q_reg[2][k*COEF_W+:COEF_W], p);
+          mod_sub(p1_q_reg[1][k*COEF_W+:COEF_W], p1_q_reg[2][k*COEF_W+:COEF_W], p);
     end
 
     out_pend_next = op_tensor ? 3'b111 : op_keyip ? 3'b011 : 3'b001;

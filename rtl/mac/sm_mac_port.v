@@ -4,46 +4,46 @@
 // issued only while the data queue has room for it and for every read still in
 // flight, so returning data never finds the queue full.
 module sm_mac_port #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16
 ) (
-  input clk,
-  input rst_n,
-  input flush,
-  input stop,
+    input clk,
+    input rst_n,
+    input flush,
+    input stop,
 
-  // read sequence of a pass
-  input                start,
-  input [         1:0] rd_steps,
-  input [         3:0] rd_slot0,
-  input [         3:0] rd_slot1,
-  input [LOGN_MAX-4:0] last_word,
+    // read sequence of a pass
+    input                start,
+    input [         1:0] rd_steps,
+    input [         3:0] rd_slot0,
+    input [         3:0] rd_slot1,
+    input [LOGN_MAX-4:0] last_word,
 
-  // write queue
-  input                 wr_valid,
-  output                wr_ready,
-  input  [         3:0] wr_slot,
-  input  [LOGN_MAX-4:0] wr_word,
-  input  [       255:0] wr_data,
+    // write queue
+    input                 wr_valid,
+    output                wr_ready,
+    input  [         3:0] wr_slot,
+    input  [LOGN_MAX-4:0] wr_word,
+    input  [       255:0] wr_data,
 
-  // read data queue
-  output         rsp_valid,
-  input          rsp_pop,
-  output [255:0] rsp_data,
+    // read data queue
+    output         rsp_valid,
+    input          rsp_pop,
+    output [255:0] rsp_data,
 
-  // scratchpad client port
-  output                sp_req_valid,
-  input                 sp_req_ready,
-  output                sp_req_write,
-  output [         3:0] sp_req_slot,
-  output [LOGN_MAX-4:0] sp_req_word,
-  output [       255:0] sp_req_wdata,
-  input                 sp_rd_valid,
-  input  [       255:0] sp_rd_data,
+    // scratchpad client port
+    output                sp_req_valid,
+    input                 sp_req_ready,
+    output                sp_req_write,
+    output [         3:0] sp_req_slot,
+    output [LOGN_MAX-4:0] sp_req_word,
+    output [       255:0] sp_req_wdata,
+    input                 sp_rd_valid,
+    input  [       255:0] sp_rd_data,
 
-  output wr_accepted,
-  output busy
+    output wr_accepted,
+    output busy
 );
 
   // The shared definitions carry constants and helpers this unit does not use.
@@ -148,33 +148,33 @@ module sm_mac_port #(
   end
 
   sm_fifo #(
-    .WIDTH     (WRQ_W),
-    .DEPTH_LOG2(WRQ_DEPTH_LOG2)
+      .WIDTH     (WRQ_W),
+      .DEPTH_LOG2(WRQ_DEPTH_LOG2)
   ) u_wrq (
-    .clk      (clk),
-    .rst_n    (queue_rst_n),
-    .in_valid (wr_valid),
-    .in_ready (wr_ready),
-    .in_data  ({wr_slot, wr_word, wr_data}),
-    .out_valid(wrq_valid),
-    .out_ready(load_write),
-    .out_data (wrq_data),
-    .count    (wrq_count)
+      .clk      (clk),
+      .rst_n    (queue_rst_n),
+      .in_valid (wr_valid),
+      .in_ready (wr_ready),
+      .in_data  ({wr_slot, wr_word, wr_data}),
+      .out_valid(wrq_valid),
+      .out_ready(load_write),
+      .out_data (wrq_data),
+      .count    (wrq_count)
   );
 
   sm_fifo #(
-    .WIDTH     (WORD_W),
-    .DEPTH_LOG2(RSP_DEPTH_LOG2)
+      .WIDTH     (WORD_W),
+      .DEPTH_LOG2(RSP_DEPTH_LOG2)
   ) u_rsp (
-    .clk      (clk),
-    .rst_n    (queue_rst_n),
-    .in_valid (sp_rd_valid),
-    .in_ready (rsp_in_ready),
-    .in_data  (sp_rd_data),
-    .out_valid(rsp_valid),
-    .out_ready(rsp_pop),
-    .out_data (rsp_data),
-    .count    (rsp_count)
+      .clk      (clk),
+      .rst_n    (queue_rst_n),
+      .in_valid (sp_rd_valid),
+      .in_ready (rsp_in_ready),
+      .in_data  (sp_rd_data),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_pop),
+      .out_data (rsp_data),
+      .count    (rsp_count)
   );
 
   assign sp_req_valid = req_valid_reg;

@@ -1,20 +1,20 @@
 // Assertions for the queues of one sm_mac scratchpad port.
 module sm_mac_port_chk #(
-  parameter RSP_DEPTH = 4,
-  parameter CREDIT_W  = 3,
-  parameter COUNT_W   = 3
+    parameter RSP_DEPTH = 4,
+    parameter CREDIT_W  = 3,
+    parameter COUNT_W   = 3
 ) (
-  input                clk,
-  input                rst_n,
-  input                flush,
-  input                stop,
-  input                sp_rd_valid,
-  input                rsp_in_ready,
-  input [CREDIT_W-1:0] inflight_reg,
-  input [ COUNT_W-1:0] rsp_count,
-  input                sp_req_valid,
-  input                load_read,
-  input                load_write
+    input                clk,
+    input                rst_n,
+    input                flush,
+    input                stop,
+    input                sp_rd_valid,
+    input                rsp_in_ready,
+    input [CREDIT_W-1:0] inflight_reg,
+    input [ COUNT_W-1:0] rsp_count,
+    input                sp_req_valid,
+    input                load_read,
+    input                load_write
 );
 
   // read data always finds room, because reads are issued against credit
@@ -38,19 +38,19 @@ module sm_mac_port_chk #(
 endmodule
 
 bind sm_mac_port sm_mac_port_chk #(
-  .RSP_DEPTH(RSP_DEPTH),
-  .CREDIT_W (CREDIT_W),
-  .COUNT_W  (RSP_DEPTH_LOG2 + 1)
+    .RSP_DEPTH(RSP_DEPTH),
+    .CREDIT_W (CREDIT_W),
+    .COUNT_W  (RSP_DEPTH_LOG2 + 1)
 ) u_sm_mac_port_chk (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .flush       (flush),
-  .stop        (stop),
-  .sp_rd_valid (sp_rd_valid),
-  .rsp_in_ready(rsp_in_ready),
-  .inflight_reg(inflight_reg),
-  .rsp_count   (rsp_count),
-  .sp_req_valid(sp_req_valid),
-  .load_read   (load_read),
-  .load_write  (load_write)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .stop        (stop),
+    .sp_rd_valid (sp_rd_valid),
+    .rsp_in_ready(rsp_in_ready),
+    .inflight_reg(inflight_reg),
+    .rsp_count   (rsp_count),
+    .sp_req_valid(sp_req_valid),
+    .load_read   (load_read),
+    .load_write  (load_write)
 );

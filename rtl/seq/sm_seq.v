@@ -196,9 +196,9 @@ module sm_seq #(
   wire [5:0] b_end = {1'b0, b_first_reg} + {2'b00, k_reg};
   wire bad_opcode = !is_mul && !is_relin;
   wire bad_logn = ({27'd0, logn_reg} < LOGN_MIN) || ({27'd0, logn_reg} > LOGN_MAX);
-  wire bad_l = (l_reg == {CNT_W{1'b0}}) || ({{(32-CNT_W){1'b0}}, l_reg} > L_MAX);
+  wire bad_l = (l_reg == {CNT_W{1'b0}}) || ({{(32 - CNT_W) {1'b0}}, l_reg} > L_MAX);
   wire bad_dnum = (dnum_reg == {CNT_W{1'b0}}) || (dnum_reg > l_reg);
-  wire bad_k = (k_reg == {CNT_W{1'b0}}) || ({{(32-CNT_W){1'b0}}, k_reg} > K_MAX);
+  wire bad_k = (k_reg == {CNT_W{1'b0}}) || ({{(32 - CNT_W) {1'b0}}, k_reg} > K_MAX);
   wire bad_t = (t_reg < 2) || (t_reg > T_MAX);
   wire bad_runs = (q_end > ENTRIES) || (b_end > ENTRIES);
   wire bad_align = (|addr_a_reg[PAGE_BITS-1:0]) || (|addr_b_reg[PAGE_BITS-1:0]) ||

@@ -5,38 +5,38 @@
 // grant. While the NTT owns its two groups, its lane accesses go straight to
 // the bank input registers and no client is granted a bank there.
 module sm_spad #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16,
-  // common unit parameter, no address lives here
-  /* verilator lint_off UNUSEDPARAM */
-  parameter AXI_ADDR_W = 40
-  /* verilator lint_on UNUSEDPARAM */
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16,
+    // common unit parameter, no address lives here
+    /* verilator lint_off UNUSEDPARAM */
+    parameter AXI_ADDR_W = 40
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-  input clk,
-  input rst_n,
+    input clk,
+    input rst_n,
 
-  // word clients, one request per port and cycle
-  input  [               7:0] c_req_valid,
-  output [               7:0] c_req_ready,
-  input  [               7:0] c_req_write,
-  input  [           8*4-1:0] c_req_slot,
-  input  [8*(LOGN_MAX-3)-1:0] c_req_word,
-  input  [         8*256-1:0] c_req_wdata,
-  output [               7:0] c_rd_valid,
-  output [         8*256-1:0] c_rd_data,
+    // word clients, one request per port and cycle
+    input  [               7:0] c_req_valid,
+    output [               7:0] c_req_ready,
+    input  [               7:0] c_req_write,
+    input  [           8*4-1:0] c_req_slot,
+    input  [8*(LOGN_MAX-3)-1:0] c_req_word,
+    input  [         8*256-1:0] c_req_wdata,
+    output [               7:0] c_rd_valid,
+    output [         8*256-1:0] c_rd_data,
 
-  // NTT: owns the group of ntt_slot and group 7 while ntt_own is high
-  input                                   ntt_own,
-  input  [                           3:0] ntt_slot,
-  input  [             BUTTERFLIES/4-1:0] ntt_rd_en,
-  input  [             BUTTERFLIES/4-1:0] ntt_rd_alt,
-  input  [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_rd_word,
-  output [         BUTTERFLIES/4*256-1:0] ntt_rd_data,
-  input  [             BUTTERFLIES/4-1:0] ntt_wr_en,
-  input  [             BUTTERFLIES/4-1:0] ntt_wr_alt,
-  input  [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_wr_word,
-  input  [         BUTTERFLIES/4*256-1:0] ntt_wr_data
+    // NTT: owns the group of ntt_slot and group 7 while ntt_own is high
+    input                                   ntt_own,
+    input  [                           3:0] ntt_slot,
+    input  [             BUTTERFLIES/4-1:0] ntt_rd_en,
+    input  [             BUTTERFLIES/4-1:0] ntt_rd_alt,
+    input  [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_rd_word,
+    output [         BUTTERFLIES/4*256-1:0] ntt_rd_data,
+    input  [             BUTTERFLIES/4-1:0] ntt_wr_en,
+    input  [             BUTTERFLIES/4-1:0] ntt_wr_alt,
+    input  [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_wr_word,
+    input  [         BUTTERFLIES/4*256-1:0] ntt_wr_data
 );
 
   // The shared definitions carry constants and helpers this unit does not use.
@@ -115,12 +115,12 @@ module sm_spad #(
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_arb
       sm_spad_arb #(
-        .REQS(SPAD_PORTS)
+          .REQS(SPAD_PORTS)
       ) u_arb (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .req  (bank_req[gb*SPAD_PORTS+:SPAD_PORTS]),
-        .grant(bank_grant[gb*SPAD_PORTS+:SPAD_PORTS])
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (bank_req[gb*SPAD_PORTS+:SPAD_PORTS]),
+          .grant(bank_grant[gb*SPAD_PORTS+:SPAD_PORTS])
       );
     end
   endgenerate
@@ -204,16 +204,16 @@ module sm_spad #(
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
       sm_ram_sp #(
-        .WIDTH (WORD_W),
-        .DEPTH (BANK_DEPTH),
-        .ADDR_W(BANK_AW)
+          .WIDTH (WORD_W),
+          .DEPTH (BANK_DEPTH),
+          .ADDR_W(BANK_AW)
       ) u_ram (
-        .clk  (clk),
-        .en   (bank_en_reg[gb]),
-        .we   (bank_we_reg[gb]),
-        .addr (bank_row_reg[gb]),
-        .wdata(bank_wdata_reg[gb]),
-        .rdata(bank_rdata[gb])
+          .clk  (clk),
+          .en   (bank_en_reg[gb]),
+          .we   (bank_we_reg[gb]),
+          .addr (bank_row_reg[gb]),
+          .wdata(bank_wdata_reg[gb]),
+          .rdata(bank_rdata[gb])
       );
     end
   endgenerate

@@ -1,11 +1,11 @@
 // Round-robin arbiter for one scratchpad bank.
 module sm_spad_arb #(
-  parameter REQS = 8
+    parameter REQS = 8
 ) (
-  input             clk,
-  input             rst_n,
-  input  [REQS-1:0] req,
-  output [REQS-1:0] grant
+    input             clk,
+    input             rst_n,
+    input  [REQS-1:0] req,
+    output [REQS-1:0] grant
 );
 
   // requesters at or above the pointer come first

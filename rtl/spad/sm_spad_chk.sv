@@ -1,29 +1,29 @@
 // Assertions for sm_spad, bound into every instance.
 module sm_spad_chk #(
-  parameter LOGN_MAX = 14,
-  parameter L_MAX = 8,
-  parameter BUTTERFLIES = 16,
-  parameter AXI_ADDR_W = 40
+    parameter LOGN_MAX = 14,
+    parameter L_MAX = 8,
+    parameter BUTTERFLIES = 16,
+    parameter AXI_ADDR_W = 40
 ) (
-  input                                  clk,
-  input                                  rst_n,
-  input [                           7:0] c_req_valid,
-  input [                           7:0] c_req_ready,
-  input [                           7:0] c_req_write,
-  input [                       8*4-1:0] c_req_slot,
-  input [            8*(LOGN_MAX-3)-1:0] c_req_word,
-  input [                     8*256-1:0] c_req_wdata,
-  input [                           7:0] c_rd_valid,
-  input                                  ntt_own,
-  input [                           3:0] ntt_slot,
-  input [             BUTTERFLIES/4-1:0] ntt_rd_en,
-  input [             BUTTERFLIES/4-1:0] ntt_rd_alt,
-  input [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_rd_word,
-  input [             BUTTERFLIES/4-1:0] ntt_wr_en,
-  input [             BUTTERFLIES/4-1:0] ntt_wr_alt,
-  input [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_wr_word,
-  input [                      32*8-1:0] bank_req,
-  input [                      32*8-1:0] bank_grant
+    input                                  clk,
+    input                                  rst_n,
+    input [                           7:0] c_req_valid,
+    input [                           7:0] c_req_ready,
+    input [                           7:0] c_req_write,
+    input [                       8*4-1:0] c_req_slot,
+    input [            8*(LOGN_MAX-3)-1:0] c_req_word,
+    input [                     8*256-1:0] c_req_wdata,
+    input [                           7:0] c_rd_valid,
+    input                                  ntt_own,
+    input [                           3:0] ntt_slot,
+    input [             BUTTERFLIES/4-1:0] ntt_rd_en,
+    input [             BUTTERFLIES/4-1:0] ntt_rd_alt,
+    input [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_rd_word,
+    input [             BUTTERFLIES/4-1:0] ntt_wr_en,
+    input [             BUTTERFLIES/4-1:0] ntt_wr_alt,
+    input [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_wr_word,
+    input [                      32*8-1:0] bank_req,
+    input [                      32*8-1:0] bank_grant
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -94,13 +94,13 @@ module sm_spad_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
         c_req_valid[gp] && !c_req_ready[gp] |=>
           c_req_valid[gp] && $stable(
-        c_req_write[gp]
+          c_req_write[gp]
       ) && $stable(
-        c_req_slot[gp*SLOT_W+:SLOT_W]
+          c_req_slot[gp*SLOT_W+:SLOT_W]
       ) && $stable(
-        c_req_word[gp*WIDX_W+:WIDX_W]
+          c_req_word[gp*WIDX_W+:WIDX_W]
       ) && $stable(
-        c_req_wdata[gp*WORD_W+:WORD_W]
+          c_req_wdata[gp*WORD_W+:WORD_W]
       ));
 
       // round robin over eight ports: seven other grants at most
@@ -113,7 +113,7 @@ module sm_spad_chk #(
 
       a_no_stray_data :
       assert property (@(posedge clk) disable iff (!rst_n) c_rd_valid[gp] |-> $past(
-        c_req_valid[gp] && c_req_ready[gp] && !c_req_write[gp], 3
+          c_req_valid[gp] && c_req_ready[gp] && !c_req_write[gp], 3
       ));
     end
   endgenerate
@@ -131,28 +131,28 @@ module sm_spad_chk #(
 endmodule
 
 bind sm_spad sm_spad_chk #(
-  .LOGN_MAX   (LOGN_MAX),
-  .L_MAX      (L_MAX),
-  .BUTTERFLIES(BUTTERFLIES),
-  .AXI_ADDR_W (AXI_ADDR_W)
+    .LOGN_MAX   (LOGN_MAX),
+    .L_MAX      (L_MAX),
+    .BUTTERFLIES(BUTTERFLIES),
+    .AXI_ADDR_W (AXI_ADDR_W)
 ) u_sm_spad_chk (
-  .clk        (clk),
-  .rst_n      (rst_n),
-  .c_req_valid(c_req_valid),
-  .c_req_ready(c_req_ready),
-  .c_req_write(c_req_write),
-  .c_req_slot (c_req_slot),
-  .c_req_word (c_req_word),
-  .c_req_wdata(c_req_wdata),
-  .c_rd_valid (c_rd_valid),
-  .ntt_own    (ntt_own),
-  .ntt_slot   (ntt_slot),
-  .ntt_rd_en  (ntt_rd_en),
-  .ntt_rd_alt (ntt_rd_alt),
-  .ntt_rd_word(ntt_rd_word),
-  .ntt_wr_en  (ntt_wr_en),
-  .ntt_wr_alt (ntt_wr_alt),
-  .ntt_wr_word(ntt_wr_word),
-  .bank_req   (bank_req),
-  .bank_grant (bank_grant)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .c_req_valid(c_req_valid),
+    .c_req_ready(c_req_ready),
+    .c_req_write(c_req_write),
+    .c_req_slot (c_req_slot),
+    .c_req_word (c_req_word),
+    .c_req_wdata(c_req_wdata),
+    .c_rd_valid (c_rd_valid),
+    .ntt_own    (ntt_own),
+    .ntt_slot   (ntt_slot),
+    .ntt_rd_en  (ntt_rd_en),
+    .ntt_rd_alt (ntt_rd_alt),
+    .ntt_rd_word(ntt_rd_word),
+    .ntt_wr_en  (ntt_wr_en),
+    .ntt_wr_alt (ntt_wr_alt),
+    .ntt_wr_word(ntt_wr_word),
+    .bank_req   (bank_req),
+    .bank_grant (bank_grant)
 );

@@ -2,18 +2,18 @@
 // tiling in sm_ram_sp. Read data goes unknown on a write, so that a client
 // relying on it would fail here, and holds while the macro is not enabled.
 module sm_fakeram_model #(
-  parameter BITS = 32,
-  parameter ADDR_WIDTH = 8
+    parameter BITS = 32,
+    parameter ADDR_WIDTH = 8
 ) (
-  input                       clk,
-  input                       ce_in,
-  input                       we_in,
-  input      [ADDR_WIDTH-1:0] addr_in,
-  input      [BITS-1:0]       wd_in,
-  output reg [BITS-1:0]       rd_out
+    input                       clk,
+    input                       ce_in,
+    input                       we_in,
+    input      [ADDR_WIDTH-1:0] addr_in,
+    input      [      BITS-1:0] wd_in,
+    output reg [      BITS-1:0] rd_out
 );
 
-  reg [BITS-1:0] mem_reg [0:(1<<ADDR_WIDTH)-1];
+  reg [BITS-1:0] mem_reg[0:(1<<ADDR_WIDTH)-1];
 
   always @(posedge clk) begin
     if (ce_in) begin
@@ -29,79 +29,127 @@ module sm_fakeram_model #(
 endmodule
 
 module fakeram7_256x256 (
-  input          clk,
-  input          ce_in,
-  input          we_in,
-  input  [7:0]   addr_in,
-  input  [255:0] wd_in,
-  output [255:0] rd_out
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  7:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
 );
-  sm_fakeram_model #(.BITS(256), .ADDR_WIDTH(8)) u_model (
-    .clk(clk), .ce_in(ce_in), .we_in(we_in), .addr_in(addr_in), .wd_in(wd_in), .rd_out(rd_out)
+  sm_fakeram_model #(
+      .BITS(256),
+      .ADDR_WIDTH(8)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
   );
 endmodule
 
 module fakeram7_64x256 (
-  input          clk,
-  input          ce_in,
-  input          we_in,
-  input  [5:0]   addr_in,
-  input  [255:0] wd_in,
-  output [255:0] rd_out
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  5:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
 );
-  sm_fakeram_model #(.BITS(256), .ADDR_WIDTH(6)) u_model (
-    .clk(clk), .ce_in(ce_in), .we_in(we_in), .addr_in(addr_in), .wd_in(wd_in), .rd_out(rd_out)
+  sm_fakeram_model #(
+      .BITS(256),
+      .ADDR_WIDTH(6)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
   );
 endmodule
 
 module fakeram_256x128 (
-  input          clk,
-  input          ce_in,
-  input          we_in,
-  input  [7:0]   addr_in,
-  input  [127:0] wd_in,
-  output [127:0] rd_out
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  7:0] addr_in,
+    input  [127:0] wd_in,
+    output [127:0] rd_out
 );
-  sm_fakeram_model #(.BITS(128), .ADDR_WIDTH(8)) u_model (
-    .clk(clk), .ce_in(ce_in), .we_in(we_in), .addr_in(addr_in), .wd_in(wd_in), .rd_out(rd_out)
+  sm_fakeram_model #(
+      .BITS(128),
+      .ADDR_WIDTH(8)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
   );
 endmodule
 
 module fakeram_256x64 (
-  input         clk,
-  input         ce_in,
-  input         we_in,
-  input  [7:0]  addr_in,
-  input  [63:0] wd_in,
-  output [63:0] rd_out
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [ 7:0] addr_in,
+    input  [63:0] wd_in,
+    output [63:0] rd_out
 );
-  sm_fakeram_model #(.BITS(64), .ADDR_WIDTH(8)) u_model (
-    .clk(clk), .ce_in(ce_in), .we_in(we_in), .addr_in(addr_in), .wd_in(wd_in), .rd_out(rd_out)
+  sm_fakeram_model #(
+      .BITS(64),
+      .ADDR_WIDTH(8)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
   );
 endmodule
 
 module fakeram7_256x32 (
-  input         clk,
-  input         ce_in,
-  input         we_in,
-  input  [7:0]  addr_in,
-  input  [31:0] wd_in,
-  output [31:0] rd_out
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [ 7:0] addr_in,
+    input  [31:0] wd_in,
+    output [31:0] rd_out
 );
-  sm_fakeram_model #(.BITS(32), .ADDR_WIDTH(8)) u_model (
-    .clk(clk), .ce_in(ce_in), .we_in(we_in), .addr_in(addr_in), .wd_in(wd_in), .rd_out(rd_out)
+  sm_fakeram_model #(
+      .BITS(32),
+      .ADDR_WIDTH(8)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
   );
 endmodule
 
 module fakeram7_2048x39 (
-  input         clk,
-  input         ce_in,
-  input         we_in,
-  input  [10:0] addr_in,
-  input  [38:0] wd_in,
-  output [38:0] rd_out
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [10:0] addr_in,
+    input  [38:0] wd_in,
+    output [38:0] rd_out
 );
-  sm_fakeram_model #(.BITS(39), .ADDR_WIDTH(11)) u_model (
-    .clk(clk), .ce_in(ce_in), .we_in(we_in), .addr_in(addr_in), .wd_in(wd_in), .rd_out(rd_out)
+  sm_fakeram_model #(
+      .BITS(39),
+      .ADDR_WIDTH(11)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
   );
 endmodule

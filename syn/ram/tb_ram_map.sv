@@ -1,44 +1,44 @@
 // Random read/write traffic against the macro tiling of sm_ram_sp, compared
 // with a plain array kept here.
 module tb_ram_case #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 256,
-  parameter int ADDR_W = 8,
-  parameter int EXP_KIND = 0,
-  parameter int EXP_ROWS = 1,
-  parameter int EXP_COLS = 1,
-  parameter longint SEED = 1,
-  parameter int CYCLES = 20000
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 256,
+    parameter int ADDR_W = 8,
+    parameter int EXP_KIND = 0,
+    parameter int EXP_ROWS = 1,
+    parameter int EXP_COLS = 1,
+    parameter longint SEED = 1,
+    parameter int CYCLES = 20000
 ) (
-  input  logic clk,
-  output int   checks,
-  output int   errors,
-  output logic done
+    input  logic clk,
+    output int   checks,
+    output int   errors,
+    output logic done
 );
 
   logic              en;
   logic              we;
   logic [ADDR_W-1:0] addr;
-  logic [WIDTH-1:0]  wdata;
-  logic [WIDTH-1:0]  rdata;
+  logic [ WIDTH-1:0] wdata;
+  logic [ WIDTH-1:0] rdata;
 
   sm_ram_sp #(
-    .WIDTH (WIDTH),
-    .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
   ) u_dut (
-    .clk  (clk),
-    .en   (en),
-    .we   (we),
-    .addr (addr),
-    .wdata(wdata),
-    .rdata(rdata)
+      .clk  (clk),
+      .en   (en),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
   );
 
-  logic [WIDTH-1:0] model [DEPTH];
-  logic [WIDTH-1:0] expect_data;
-  logic             expect_valid;
-  longint unsigned  state;
+  logic            [WIDTH-1:0] model        [DEPTH];
+  logic            [WIDTH-1:0] expect_data;
+  logic                        expect_valid;
+  longint unsigned             state;
 
   function automatic longint unsigned next_random();
     state = state ^ (state << 13);
@@ -102,16 +102,16 @@ module tb_ram_case #(
       addr = ADDR_W'(next_random() % DEPTH);
       wdata = random_word();
       if (en && we) begin
-        model[addr] = wdata;
+        model[addr]  = wdata;
         expect_valid = 1'b0;
       end else if (en) begin
-        expect_data = model[addr];
+        expect_data  = model[addr];
         expect_valid = 1'b1;
       end
     end
 
     @(negedge clk);
-    en = 1'b0;
+    en   = 1'b0;
     done = 1'b1;
   end
 
@@ -127,22 +127,57 @@ module tb_ram_map;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  int   checks [CASES];
-  int   errors [CASES];
-  logic done   [CASES];
+  int   checks[CASES];
+  int   errors[CASES];
+  logic done  [CASES];
 
   // scratchpad banks at LOGN_MAX 14, 13 and 12
-  tb_ram_case #(256, 1024, 10, K_256X256, 4, 1, 11) u_bank14 (clk, checks[0], errors[0], done[0]);
-  tb_ram_case #(256, 512, 9, K_256X256, 2, 1, 12) u_bank13 (clk, checks[1], errors[1], done[1]);
-  tb_ram_case #(256, 256, 8, K_256X256, 1, 1, 13) u_bank12 (clk, checks[2], errors[2], done[2]);
+  tb_ram_case #(256, 1024, 10, K_256X256, 4, 1, 11) u_bank14 (
+      clk,
+      checks[0],
+      errors[0],
+      done[0]
+  );
+  tb_ram_case #(256, 512, 9, K_256X256, 2, 1, 12) u_bank13 (
+      clk,
+      checks[1],
+      errors[1],
+      done[1]
+  );
+  tb_ram_case #(256, 256, 8, K_256X256, 1, 1, 13) u_bank12 (
+      clk,
+      checks[2],
+      errors[2],
+      done[2]
+  );
 
   // constant RAM and the 128-bit DMA half-word store
-  tb_ram_case #(32, 8192, 13, K_2048X39, 4, 1, 14) u_const (clk, checks[3], errors[3], done[3]);
-  tb_ram_case #(128, 32, 5, K_256X128, 1, 1, 15) u_half (clk, checks[4], errors[4], done[4]);
+  tb_ram_case #(32, 8192, 13, K_2048X39, 4, 1, 14) u_const (
+      clk,
+      checks[3],
+      errors[3],
+      done[3]
+  );
+  tb_ram_case #(128, 32, 5, K_256X128, 1, 1, 15) u_half (
+      clk,
+      checks[4],
+      errors[4],
+      done[4]
+  );
 
   // odd sizes: width tiling with a short address, and both directions
-  tb_ram_case #(300, 100, 7, K_256X256, 1, 2, 16) u_wide (clk, checks[5], errors[5], done[5]);
-  tb_ram_case #(64, 3000, 12, K_2048X39, 2, 2, 17) u_odd (clk, checks[6], errors[6], done[6]);
+  tb_ram_case #(300, 100, 7, K_256X256, 1, 2, 16) u_wide (
+      clk,
+      checks[5],
+      errors[5],
+      done[5]
+  );
+  tb_ram_case #(64, 3000, 12, K_2048X39, 2, 2, 17) u_odd (
+      clk,
+      checks[6],
+      errors[6],
+      done[6]
+  );
 
   initial begin
     int passed;
