@@ -3,6 +3,8 @@ rtl/dma/sm_dma_chk.sv
 rtl/spad/sm_spad_chk.sv
 rtl/ntt/sm_ntt_chk.sv
 rtl/mac/sm_mac_port_chk.sv
+rtl/mac/sm_mac_acc_chk.sv
+rtl/mac/sm_mac_core_chk.sv
 rtl/mac/sm_mac_chk.sv
 rtl/bconv/sm_bconv_chk.sv
 rtl/seq/sm_seq_chk.sv

@@ -20,7 +20,6 @@ module sm_modmul #(
 );
 
   localparam D_W = P_W + 1;
-  localparam X_W = 2 * D_W;
 
   // stage 1: product
   reg              s1_valid_reg;
@@ -30,9 +29,7 @@ module sm_modmul #(
   reg  [TAG_W-1:0] s1_tag_reg;
 
   // Operands are below p, so the product fits 2 P_W bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  X_W-1:0] s1_x_full = {{D_W{1'b0}}, in_a} * {{D_W{1'b0}}, in_b};
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*P_W-1:0] s1_x_next = in_a * in_b;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -44,7 +41,7 @@ module sm_modmul #(
 
   always @(posedge clk) begin
     if (en) begin
-      s1_x_reg   <= s1_x_full[2*P_W-1:0];
+      s1_x_reg   <= s1_x_next;
       s1_p_reg   <= in_p;
       s1_mu_reg  <= in_mu;
       s1_tag_reg <= in_tag;

@@ -45,12 +45,12 @@ module sm_modred #(
 
   wire [D_W-1:0] s2_x_top = in_x[2*P_W-1:P_W-1];
 
-  // Only the upper half of the quotient product and the lower R_W bits of
-  // qhat*p are used.
+  // Only the upper half of the quotient product is used. The product qhat*p
+  // is formed at R_W bits, which is all that r depends on.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [X_W-1:0] s2_q_full = {{D_W{1'b0}}, s2_x_top} * {{D_W{1'b0}}, in_mu};
-  wire [X_W-1:0] s3_qp_full = {{D_W{1'b0}}, s2_qhat_reg} * {{D_W{1'b0}}, s2_p_reg};
+  wire [X_W-1:0] s2_q_full = s2_x_top * in_mu;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [R_W-1:0] s3_qp_low = s2_qhat_reg * s2_p_reg;
 
   wire [R_W-1:0] s4_p1 = {{(R_W - D_W) {1'b0}}, s3_p_reg};
   wire [R_W-1:0] s4_p2 = {s4_p1[R_W-2:0], 1'b0};
@@ -83,7 +83,7 @@ module sm_modred #(
       s2_p_reg    <= in_p;
       s2_tag_reg  <= in_tag;
 
-      s3_qp_reg  <= s3_qp_full[R_W-1:0];
+      s3_qp_reg  <= s3_qp_low;
       s3_x_reg   <= s2_x_reg;
       s3_p_reg   <= s2_p_reg;
       s3_tag_reg <= s2_tag_reg;

@@ -56,7 +56,6 @@ module sm_mac #(
 
   localparam PORTS = 4;
   localparam REMAIN_W = WIDX_W + 3;
-  localparam RED_W = COEF_W + 2;
 
   integer q;
 
@@ -74,9 +73,6 @@ module sm_mac #(
   reg [COEF_W-1:0] mu_reg;
   reg [COEF_W-1:0] half_p_reg;
   reg [COEF_W-1:0] p_inv_reg;
-  reg [COEF_W-1:0] c32_reg;
-  reg [RED_W-1:0] p2_reg;
-  reg [RED_W-1:0] p3_reg;
 
   wire [PORTS-1:0] port_busy;
   wire [PORTS-1:0] port_wr_accepted;
@@ -89,14 +85,6 @@ module sm_mac #(
   wire [REMAIN_W-1:0] pass_words = {2'b00, pass_last_word} + 1'b1;
   wire [REMAIN_W-1:0] pass_writes = (pass_op == MAC_TENSOR) ? pass_words + (pass_words << 1) :
                                     (pass_op == MAC_KEYIP) ? pass_words << 1 : pass_words;
-
-  // 2^32 mod p is 2^32 - 3p when 3p fits 32 bits, else 2^32 - 2p. Both are
-  // taken as the 32-bit negation of the multiple.
-  wire [RED_W-1:0] pass_p2 = {2'b00, pass_p} << 1;
-  wire [RED_W-1:0] pass_p3 = {2'b00, pass_p} + pass_p2;
-  wire [COEF_W-1:0] less_p2 = ~pass_p2[COEF_W-1:0] + 1'b1;
-  wire [COEF_W-1:0] less_p3 = ~pass_p3[COEF_W-1:0] + 1'b1;
-  wire p3_wide = |pass_p3[RED_W-1:COEF_W];
 
   reg [2:0] accepted_count;
 
@@ -138,9 +126,6 @@ module sm_mac #(
       mu_reg         <= pass_mu;
       half_p_reg     <= pass_half_p;
       p_inv_reg      <= pass_p_inv;
-      c32_reg        <= p3_wide ? less_p2 : less_p3;
-      p2_reg         <= pass_p2;
-      p3_reg         <= pass_p3;
     end else if (active_reg) begin
       remain_reg <= remain_next;
     end
@@ -247,9 +232,6 @@ module sm_mac #(
       .mu        (mu_reg),
       .half_p    (half_p_reg),
       .p_inv     (p_inv_reg),
-      .c32       (c32_reg),
-      .p2        (p2_reg),
-      .p3        (p3_reg),
       .rsp_valid (rsp_valid),
       .rsp_data  (rsp_data),
       .rsp_pop   (rsp_pop),

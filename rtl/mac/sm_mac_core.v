@@ -1,8 +1,8 @@
 // Datapath of sm_mac. Operand words are popped from the port queues one step
-// at a time, pass through pre-add or raw-product stages, share the modular
-// multiplier groups in phases, and leave as up to three write words. One
-// enable advances every stage. It drops only when a finished word meets an
-// output buffer that still holds writes the port queues cannot take.
+// at a time and go through the pre-adds into 2*BUTTERFLIES lanes, each a
+// 32x32 multiply. The lane products are summed without reduction in
+// sm_mac_acc, and every finished sum is reduced once by one of the sm_mac_red
+// groups and handed to sm_mac_out as a write.
 module sm_mac_core #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
@@ -21,17 +21,11 @@ module sm_mac_core #(
     input        two_steps,
     input [ 3:0] need0,
     input [ 3:0] need1,
-    // nibbles 4 and 5 name read slots only
-    /* verilator lint_off UNUSEDSIGNAL */
     input [31:0] slots,
-    /* verilator lint_on UNUSEDSIGNAL */
     input [31:0] p,
     input [31:0] mu,
     input [31:0] half_p,
     input [31:0] p_inv,
-    input [31:0] c32,
-    input [33:0] p2,
-    input [33:0] p3,
 
     // operands from the port queues
     input  [      3:0] rsp_valid,
@@ -53,26 +47,20 @@ module sm_mac_core #(
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
-  // Multiplier groups of eight lanes. TENSOR needs three word products, so a
-  // fourth group would never be busy.
-  localparam MUL_GROUPS = (NTT_LANES > 3) ? 3 : NTT_LANES;
-  localparam RAW_GROUPS = (NTT_LANES > 2) ? 2 : NTT_LANES;
-  localparam [1:0] TENSOR_PHASES = (MUL_GROUPS == 3) ? 2'd1 : (MUL_GROUPS == 2) ? 2'd2 : 2'd3;
-  localparam [1:0] KEYIP_PHASES = (RAW_GROUPS == 2) ? 2'd1 : 2'd2;
-  localparam [1:0] RAW_STRIDE = (RAW_GROUPS == 2) ? 2'd2 : 2'd1;
-  localparam [2:0] MUL_STRIDE = (MUL_GROUPS == 3) ? 3'd3 : (MUL_GROUPS == 2) ? 3'd2 : 3'd1;
-  localparam PORTS = 4;
-  localparam WRITES = 3;
-  localparam TAG_W = 2;
+  // Groups of eight lanes. Two reducer groups cover the three results of a
+  // TENSOR word within the two cycles its port accesses take.
+  localparam LANE_GROUPS = 2 * BUTTERFLIES / WORD_COEFS;
+  localparam RED_GROUPS = (LANE_GROUPS > 1) ? 2 : 1;
+  localparam [1:0] TENSOR_PHASES = (LANE_GROUPS >= 3) ? 2'd1 : (LANE_GROUPS == 2) ? 2'd2 : 2'd3;
+  localparam [1:0] KEYIP_PHASES = (LANE_GROUPS >= 2) ? 2'd1 : 2'd2;
   localparam SUM_W = 64;
-  // multiplier operand register, four multiplier stages and the collect register
-  localparam SIDE_STAGES = 6;
+  localparam WORD_SUM_W = WORD_COEFS * SUM_W;
+  localparam TAG_W = WIDX_W + 2;
   localparam RED_W = COEF_W + 2;
+  localparam SETUP_CYCLES = 3'd5;
 
   integer g;
   integer k;
-  integer q;
-  integer s;
 
   // modular helpers on one coefficient
   function automatic [COEF_W-1:0] mod_add;
@@ -101,26 +89,9 @@ module sm_mac_core #(
     end
   endfunction
 
-  // x below 2^32 < 4p: subtract p, 2p or 3p
-  function automatic [COEF_W-1:0] reduce4;
-    input [COEF_W-1:0] x;
-    input [COEF_W-1:0] m;
-    input [RED_W-1:0] m2;
-    input [RED_W-1:0] m3;
-    reg [RED_W-1:0] d1;
-    reg [RED_W-1:0] d2;
-    reg [RED_W-1:0] d3;
-    begin
-      d1 = {2'b00, x} - {2'b00, m};
-      d2 = {2'b00, x} - m2;
-      d3 = {2'b00, x} - m3;
-      reduce4 = !d3[RED_W-1] ? d3[COEF_W-1:0] :
-                !d2[RED_W-1] ? d2[COEF_W-1:0] :
-                !d1[RED_W-1] ? d1[COEF_W-1:0] : x;
-    end
-  endfunction
-
   wire              en;
+  wire              en_front;
+  wire              acc_ready;
   wire              core_rst_n = rst_n && !flush;
 
   wire              op_tensor = op == MAC_TENSOR;
@@ -128,17 +99,53 @@ module sm_mac_core #(
   wire              op_finish = op == MAC_FINISH;
 
   // ---------------------------------------------------------------------
-  // stage 0: pop one step of operands, once per phase
-  reg               step_reg;
-  reg  [       1:0] phase_reg;
-  reg  [WIDX_W-1:0] word_reg;
+  // fold constants t 2^62 mod p, from 2^62 mod p = -(p mu) mod 2^32
+  reg  [       2:0] setup_reg;
+  reg  [COEF_W-1:0] pmu_reg;
+  reg  [COEF_W-1:0] fold_add_reg                 [1:3];
+  reg  [COEF_W-1:0] fold_sub_reg                 [1:3];
 
-  wire [       3:0] need = step_reg ? need1 : need0;
-  wire              operands_ok = &(rsp_valid | ~need);
-  wire [       1:0] phases = op_tensor ? TENSOR_PHASES : op_keyip ? KEYIP_PHASES : 2'd1;
-  wire              last_phase = phase_reg == phases - 2'd1;
-  wire              last_step = step_reg || !two_steps;
-  wire              fire = en && run && operands_ok;
+  wire [COEF_W-1:0] pmu_next = p * mu;
+
+  always @(posedge clk) begin
+    if (!core_rst_n || start) begin
+      setup_reg <= 3'd0;
+    end else if (setup_reg != SETUP_CYCLES) begin
+      setup_reg <= setup_reg + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    pmu_reg         <= pmu_next;
+    fold_add_reg[1] <= ~pmu_reg + 1'b1;
+    fold_add_reg[2] <= mod_add(fold_add_reg[1], fold_add_reg[1], p);
+    fold_add_reg[3] <= mod_add(fold_add_reg[1], fold_add_reg[2], p);
+    for (k = 1; k <= 3; k = k + 1) begin
+      fold_sub_reg[k] <= p - fold_add_reg[k];
+    end
+  end
+
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fold_ready = setup_reg == SETUP_CYCLES;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [4*COEF_W-1:0] fold_add = {
+    fold_add_reg[3], fold_add_reg[2], fold_add_reg[1], {COEF_W{1'b0}}
+  };
+  wire [4*COEF_W-1:0] fold_sub = {fold_sub_reg[3], fold_sub_reg[2], fold_sub_reg[1], p};
+
+  // ---------------------------------------------------------------------
+  // stage 0: pop one step of operands, once per phase
+  reg step_reg;
+  reg [1:0] phase_reg;
+  reg [WIDX_W-1:0] word_reg;
+
+  wire [3:0] need = step_reg ? need1 : need0;
+  wire operands_ok = &(rsp_valid | ~need);
+  wire [1:0] phases = op_tensor ? TENSOR_PHASES : op_keyip ? KEYIP_PHASES : 2'd1;
+  wire last_phase = phase_reg == phases - 2'd1;
+  wire last_step = step_reg || !two_steps;
+  wire fire = en_front && run && operands_ok;
 
   assign rsp_pop = (fire && last_phase) ? need : 4'b0000;
 
@@ -160,499 +167,318 @@ module sm_mac_core #(
     end
   end
 
-  reg              b0_valid_reg;
-  reg              b0_step_reg;
-  reg [       1:0] b0_phase_reg;
-  reg              b0_last_reg;
-  reg              b0_lstep_reg;
-  reg [WIDX_W-1:0] b0_word_reg;
-  reg [WORD_W-1:0] b0_data_reg  [0:PORTS-1];
-
-  always @(posedge clk) begin
-    if (!core_rst_n) begin
-      b0_valid_reg <= 1'b0;
-    end else if (en) begin
-      b0_valid_reg <= fire;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fire) begin
-      b0_step_reg  <= step_reg;
-      b0_phase_reg <= phase_reg;
-      b0_last_reg  <= last_phase && last_step;
-      b0_lstep_reg <= last_step;
-      b0_word_reg  <= word_reg;
-      for (q = 0; q < PORTS; q = q + 1) begin
-        b0_data_reg[q] <= rsp_data[q*WORD_W+:WORD_W];
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------
-  // stage 1: pre-adds and raw products
+  // stage 1: pre-adds on the queue heads
   //   TENSOR  x0..x3 = a0, a1, b0, b1, x4 = a0 + a1, x5 = b0 + b1
   //   FINISH  x0 = acc + half_p, x1 = conv, x2 = cprime
-  //   KEYIP   x3 = old accumulator word of this step, products in prod
-  reg                        s1_valid_reg;
-  reg                        s1_step_reg;
-  reg [                 1:0] s1_phase_reg;
-  reg                        s1_last_reg;
-  reg                        s1_lstep_reg;
-  reg [          WIDX_W-1:0] s1_word_reg;
-  reg [          WORD_W-1:0] s1_x_reg           [           0:5];
-  reg [      RAW_GROUPS-1:0] s1_prod_valid_reg;
-  reg [WORD_COEFS*SUM_W-1:0] s1_prod_reg        [0:RAW_GROUPS-1];
+  //   KEYIP   x0..x2 = ext, key0, key1, x3 = old accumulator word
+  // Residues are below 2^31, so the Karatsuba sums fit 32 bits unreduced.
+  reg              s1_valid_reg;
+  reg              s1_step_reg;
+  reg [       1:0] s1_phase_reg;
+  reg              s1_lstep_reg;
+  reg [WIDX_W-1:0] s1_word_reg;
+  reg [WORD_W-1:0] s1_x_reg      [0:5];
 
-  reg [          WORD_W-1:0] s1_first_next;
-  reg [          WORD_W-1:0] s1_sum_a_next;
-  reg [          WORD_W-1:0] s1_sum_b_next;
-  reg [WORD_COEFS*SUM_W-1:0] s1_prod_next       [0:RAW_GROUPS-1];
-  reg [      RAW_GROUPS-1:0] s1_prod_valid_next;
-  reg [                 1:0] raw_index;
+  reg [WORD_W-1:0] s1_first_next;
+  reg [WORD_W-1:0] s1_sum_a_next;
+  reg [WORD_W-1:0] s1_sum_b_next;
 
   always @(*) begin
     for (k = 0; k < WORD_COEFS; k = k + 1) begin
       s1_sum_a_next[k*COEF_W+:COEF_W] =
-          mod_add(b0_data_reg[0][k*COEF_W+:COEF_W], b0_data_reg[1][k*COEF_W+:COEF_W], p);
+          rsp_data[k*COEF_W+:COEF_W] + rsp_data[WORD_W+k*COEF_W+:COEF_W];
       s1_sum_b_next[k*COEF_W+:COEF_W] =
-          mod_add(b0_data_reg[2][k*COEF_W+:COEF_W], b0_data_reg[3][k*COEF_W+:COEF_W], p);
-      s1_first_next[k*COEF_W+:COEF_W] = op_finish ?
-          mod_add(b0_data_reg[0][k*COEF_W+:COEF_W], half_p, p) : b0_data_reg[0][k*COEF_W+:COEF_W];
-    end
-
-    for (g = 0; g < RAW_GROUPS; g = g + 1) begin
-      raw_index = b0_phase_reg * RAW_STRIDE + g[1:0];
-      s1_prod_valid_next[g] = raw_index < 2'd2 && (!b0_step_reg || two_digits);
-      for (k = 0; k < WORD_COEFS; k = k + 1) begin
-        s1_prod_next[g][k*SUM_W+:SUM_W] =
-            {32'd0, b0_data_reg[0][k*COEF_W+:COEF_W]} *
-            {32'd0, (raw_index[0] ? b0_data_reg[2][k*COEF_W+:COEF_W] :
-                                    b0_data_reg[1][k*COEF_W+:COEF_W])};
-      end
+          rsp_data[2*WORD_W+k*COEF_W+:COEF_W] + rsp_data[3*WORD_W+k*COEF_W+:COEF_W];
+      s1_first_next[k*COEF_W+:COEF_W] = op_finish ? mod_add(rsp_data[k*COEF_W+:COEF_W], half_p, p) :
+          rsp_data[k*COEF_W+:COEF_W];
     end
   end
 
   always @(posedge clk) begin
     if (!core_rst_n) begin
       s1_valid_reg <= 1'b0;
-    end else if (en) begin
-      s1_valid_reg <= b0_valid_reg;
+    end else if (en_front) begin
+      s1_valid_reg <= fire;
     end
   end
 
   always @(posedge clk) begin
-    if (en && b0_valid_reg) begin
-      s1_step_reg  <= b0_step_reg;
-      s1_phase_reg <= b0_phase_reg;
-      s1_last_reg  <= b0_last_reg;
-      s1_lstep_reg <= b0_lstep_reg;
-      s1_word_reg  <= b0_word_reg;
+    if (fire) begin
+      s1_step_reg  <= step_reg;
+      s1_phase_reg <= phase_reg;
+      s1_lstep_reg <= last_step;
+      s1_word_reg  <= word_reg;
       s1_x_reg[0]  <= s1_first_next;
-      s1_x_reg[1]  <= b0_data_reg[1];
-      s1_x_reg[2]  <= b0_data_reg[2];
-      s1_x_reg[3]  <= b0_data_reg[3];
+      s1_x_reg[1]  <= rsp_data[WORD_W+:WORD_W];
+      s1_x_reg[2]  <= rsp_data[2*WORD_W+:WORD_W];
+      s1_x_reg[3]  <= rsp_data[3*WORD_W+:WORD_W];
       s1_x_reg[4]  <= s1_sum_a_next;
       s1_x_reg[5]  <= s1_sum_b_next;
-    end
-    if (en && b0_valid_reg && op_keyip) begin
-      s1_prod_valid_reg <= s1_prod_valid_next;
-      for (g = 0; g < RAW_GROUPS; g = g + 1) begin
-        s1_prod_reg[g] <= s1_prod_next[g];
-      end
     end
   end
 
   // ---------------------------------------------------------------------
-  // stage 2: FINISH subtracts conv, KEYIP accumulates the wide sums
-  //   The sums are state: the first step of a word starts them afresh.
-  reg                        s2_valid_reg;
-  reg [                 1:0] s2_phase_reg;
-  reg                        s2_last_reg;
-  reg                        s2_lstep_reg;
-  reg [          WIDX_W-1:0] s2_word_reg;
-  reg [          WORD_W-1:0] s2_x_reg      [0:5];
-  reg [WORD_COEFS*SUM_W-1:0] sum_reg       [0:1];
-
-  reg [          WORD_W-1:0] s2_first_next;
-  reg [WORD_COEFS*SUM_W-1:0] sum_next      [0:1];
-  reg [                 1:0] sum_touch;
-  reg [                 1:0] sum_phase;
-  reg [           SUM_W-1:0] sum_base;
-  reg [           SUM_W-1:0] sum_prod;
-  reg [           SUM_W-1:0] sum_acc;
+  // stage 2: lane operands of this phase
+  //   TENSOR  product j = phase * LANE_GROUPS + group: a0 b0 into c0,
+  //           a1 b1 into c2, (a0 + a1)(b0 + b1) into c1
+  //   KEYIP   ext key0 into acc0, ext key1 into acc1, and with four or more
+  //           groups the second digit on groups 2 and 3
+  //   FINISH  (acc + half_p - conv) p_inv into out, plus cprime
+  reg [       WORD_W-1:0] w_next;
+  reg [  LANE_GROUPS-1:0] lane_valid_next;
+  reg [2*LANE_GROUPS-1:0] lane_target_next;
+  reg [       WORD_W-1:0] lane_a_next      [0:LANE_GROUPS-1];
+  reg [       WORD_W-1:0] lane_b_next      [0:LANE_GROUPS-1];
+  reg [              2:0] close_next;
+  reg [              2:0] add_target_next;
+  reg [              3:0] product;
+  reg                     key;
+  reg                     lane_used;
 
   always @(*) begin
     for (k = 0; k < WORD_COEFS; k = k + 1) begin
-      s2_first_next[k*COEF_W+:COEF_W] = op_finish ?
+      w_next[k*COEF_W+:COEF_W] = op_finish ?
           mod_sub(s1_x_reg[0][k*COEF_W+:COEF_W], s1_x_reg[1][k*COEF_W+:COEF_W], p) :
           s1_x_reg[0][k*COEF_W+:COEF_W];
     end
 
-    for (s = 0; s < 2; s = s + 1) begin
-      sum_phase = (RAW_GROUPS == 1 && s == 1) ? 2'd1 : 2'd0;
-      sum_touch[s] = s1_valid_reg && op_keyip && s1_phase_reg == sum_phase;
-      for (k = 0; k < WORD_COEFS; k = k + 1) begin
-        sum_base = s1_step_reg ? sum_reg[s][k*SUM_W+:SUM_W] : {SUM_W{1'b0}};
-        sum_prod = s1_prod_valid_reg[s % RAW_GROUPS] ?
-                   s1_prod_reg[s % RAW_GROUPS][k*SUM_W+:SUM_W] : {SUM_W{1'b0}};
-        sum_acc = (acc_in && s1_step_reg == s[0]) ?
-                  {32'd0, s1_x_reg[3][k*COEF_W+:COEF_W]} : {SUM_W{1'b0}};
-        sum_next[s][k*SUM_W+:SUM_W] = sum_base + sum_prod + sum_acc;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!core_rst_n) begin
-      s2_valid_reg <= 1'b0;
-    end else if (en) begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (en && s1_valid_reg) begin
-      s2_phase_reg <= s1_phase_reg;
-      s2_last_reg  <= s1_last_reg;
-      s2_lstep_reg <= s1_lstep_reg;
-      s2_word_reg  <= s1_word_reg;
-      s2_x_reg[0]  <= s2_first_next;
-      for (k = 1; k < 6; k = k + 1) begin
-        s2_x_reg[k] <= s1_x_reg[k];
-      end
-    end
-    for (s = 0; s < 2; s = s + 1) begin
-      if (en && sum_touch[s]) begin
-        sum_reg[s] <= sum_next[s];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // stage 3: fold the wide sums, pick the multiplier operands of this phase
-  //   product j of a phase runs on group j - phase * MUL_GROUPS
-  //   TENSOR  j0 = a0 b0, j1 = a1 b1, j2 = (a0 + a1)(b0 + b1)
-  //   FINISH  j0 = (acc + half_p - conv) p_inv
-  //   KEYIP   jm = (sum_m >> 32) (2^32 mod p), once per word
-  reg [    WORD_W-1:0] fold_hi        [           0:1];
-  reg [    WORD_W-1:0] fold_lo        [           0:1];
-  reg [    WORD_W-1:0] mul_a_next     [0:MUL_GROUPS-1];
-  reg [    WORD_W-1:0] mul_b_next     [0:MUL_GROUPS-1];
-  reg [MUL_GROUPS-1:0] mul_valid_next;
-  reg [     TAG_W-1:0] mul_tag_next   [0:MUL_GROUPS-1];
-  reg [           2:0] product;
-
-  always @(*) begin
-    for (s = 0; s < 2; s = s + 1) begin
-      for (k = 0; k < WORD_COEFS; k = k + 1) begin
-        fold_hi[s][k*COEF_W+:COEF_W] = reduce4(sum_reg[s][k*SUM_W+COEF_W+:COEF_W], p, p2, p3);
-        fold_lo[s][k*COEF_W+:COEF_W] = reduce4(sum_reg[s][k*SUM_W+:COEF_W], p, p2, p3);
-      end
-    end
-
-    for (g = 0; g < MUL_GROUPS; g = g + 1) begin
-      product = {1'b0, s2_phase_reg} * MUL_STRIDE + g[2:0];
-      mul_tag_next[g] = product[TAG_W-1:0];
-      mul_a_next[g] = s2_x_reg[0];
-      mul_b_next[g] = s2_x_reg[2];
-      mul_valid_next[g] = 1'b0;
+    for (g = 0; g < LANE_GROUPS; g = g + 1) begin
+      product = {2'b00, s1_phase_reg} * LANE_GROUPS[3:0] + g[3:0];
+      key = (LANE_GROUPS == 1) ? s1_phase_reg[0] : g[0];
+      lane_used = (LANE_GROUPS < 4) ? g < 2 : (g < 2) ? !s1_step_reg : (g < 4) && s1_step_reg;
+      lane_valid_next[g] = 1'b0;
+      lane_target_next[2*g+:2] = 2'd0;
+      lane_a_next[g] = s1_x_reg[0];
+      lane_b_next[g] = s1_x_reg[2];
       if (op_tensor) begin
-        mul_valid_next[g] = product < 3'd3;
-        case (product[TAG_W-1:0])
+        lane_valid_next[g] = product < 4'd3;
+        case (product[1:0])
           2'd0: begin
-            mul_a_next[g] = s2_x_reg[0];
-            mul_b_next[g] = s2_x_reg[2];
+            lane_target_next[2*g+:2] = 2'd0;
+            lane_a_next[g] = s1_x_reg[0];
+            lane_b_next[g] = s1_x_reg[2];
           end
           2'd1: begin
-            mul_a_next[g] = s2_x_reg[1];
-            mul_b_next[g] = s2_x_reg[3];
+            lane_target_next[2*g+:2] = 2'd2;
+            lane_a_next[g] = s1_x_reg[1];
+            lane_b_next[g] = s1_x_reg[3];
           end
           default: begin
-            mul_a_next[g] = s2_x_reg[4];
-            mul_b_next[g] = s2_x_reg[5];
+            lane_target_next[2*g+:2] = 2'd1;
+            lane_a_next[g] = s1_x_reg[4];
+            lane_b_next[g] = s1_x_reg[5];
           end
         endcase
-      end else if (op_finish) begin
-        mul_valid_next[g] = product == 3'd0;
-        mul_a_next[g] = s2_x_reg[0];
-        mul_b_next[g] = {WORD_COEFS{p_inv}};
+      end else if (op_keyip) begin
+        lane_valid_next[g] = lane_used && (!s1_step_reg || two_digits);
+        lane_target_next[2*g+:2] = {1'b0, key};
+        lane_a_next[g] = s1_x_reg[0];
+        lane_b_next[g] = key ? s1_x_reg[2] : s1_x_reg[1];
       end else begin
-        mul_valid_next[g] = s2_lstep_reg && product < 3'd2;
-        mul_a_next[g] = product[0] ? fold_hi[1] : fold_hi[0];
-        mul_b_next[g] = {WORD_COEFS{c32}};
+        lane_valid_next[g] = g == 0;
+        lane_a_next[g] = w_next;
+        lane_b_next[g] = {WORD_COEFS{p_inv}};
       end
+    end
+
+    // the beat that adds the last term of each sum closes it
+    close_next = 3'b000;
+    add_target_next = 3'b000;
+    if (op_tensor) begin
+      close_next[0] = s1_phase_reg == 2'd0;
+      close_next[1] = s1_phase_reg == TENSOR_PHASES - 2'd1;
+      close_next[2] = s1_phase_reg == ((LANE_GROUPS == 1) ? 2'd1 : 2'd0);
+    end else if (op_keyip) begin
+      close_next[0] = s1_lstep_reg && s1_phase_reg == 2'd0;
+      close_next[1] = s1_lstep_reg && s1_phase_reg == KEYIP_PHASES - 2'd1;
+      add_target_next[0] = acc_in && !s1_step_reg && s1_phase_reg == 2'd0;
+      add_target_next[1] = acc_in && s1_step_reg && s1_phase_reg == 2'd0;
+    end else begin
+      close_next[0] = 1'b1;
+      add_target_next[0] = 1'b1;
     end
   end
 
-  reg [MUL_GROUPS-1:0] mul_valid_reg;
-  reg [TAG_W-1:0] mul_tag_reg[0:MUL_GROUPS-1];
-  reg [WORD_W-1:0] mul_a_reg[0:MUL_GROUPS-1];
-  reg [WORD_W-1:0] mul_b_reg[0:MUL_GROUPS-1];
+  reg                     op_valid_reg;
+  reg                     op_fresh_reg;
+  reg [              2:0] op_close_reg;
+  reg [       WIDX_W-1:0] op_word_reg;
+  reg [              2:0] op_add_target_reg;
+  reg [       WORD_W-1:0] op_add_reg;
+  reg [  LANE_GROUPS-1:0] op_lane_valid_reg;
+  reg [2*LANE_GROUPS-1:0] op_lane_target_reg;
+  reg [       WORD_W-1:0] op_a_reg           [0:LANE_GROUPS-1];
+  reg [       WORD_W-1:0] op_b_reg           [0:LANE_GROUPS-1];
 
   always @(posedge clk) begin
     if (!core_rst_n) begin
-      mul_valid_reg <= {MUL_GROUPS{1'b0}};
-    end else if (en) begin
-      mul_valid_reg <= s2_valid_reg ? mul_valid_next : {MUL_GROUPS{1'b0}};
+      op_valid_reg <= 1'b0;
+    end else if (en_front) begin
+      op_valid_reg <= s1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    for (g = 0; g < MUL_GROUPS; g = g + 1) begin
-      if (en && s2_valid_reg && mul_valid_next[g]) begin
-        mul_tag_reg[g] <= mul_tag_next[g];
-        mul_a_reg[g]   <= mul_a_next[g];
-        mul_b_reg[g]   <= mul_b_next[g];
-      end
+    if (en_front && s1_valid_reg) begin
+      op_fresh_reg       <= !s1_step_reg && s1_phase_reg == 2'd0;
+      op_close_reg       <= close_next;
+      op_word_reg        <= s1_word_reg;
+      op_add_target_reg  <= add_target_next;
+      op_add_reg         <= op_finish ? s1_x_reg[2] : s1_x_reg[3];
+      op_lane_valid_reg  <= lane_valid_next;
+      op_lane_target_reg <= lane_target_next;
     end
-  end
-
-  // side data beside the multipliers: FINISH cprime, KEYIP low folds
-  reg              side_valid_reg[1:SIDE_STAGES];
-  reg              side_last_reg [1:SIDE_STAGES];
-  reg [WIDX_W-1:0] side_word_reg [1:SIDE_STAGES];
-  reg [WORD_W-1:0] side_a_reg    [1:SIDE_STAGES];
-  reg [WORD_W-1:0] side_b_reg    [1:SIDE_STAGES];
-
-  always @(posedge clk) begin
-    for (s = 1; s <= SIDE_STAGES; s = s + 1) begin
-      if (!core_rst_n) begin
-        side_valid_reg[s] <= 1'b0;
-      end else if (en) begin
-        side_valid_reg[s] <= (s == 1) ? s2_valid_reg : side_valid_reg[s-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (en) begin
-      side_last_reg[1] <= s2_valid_reg && s2_last_reg;
-      side_word_reg[1] <= s2_word_reg;
-      side_a_reg[1]    <= op_finish ? s2_x_reg[2] : fold_lo[0];
-      side_b_reg[1]    <= fold_lo[1];
-      for (s = 2; s <= SIDE_STAGES; s = s + 1) begin
-        side_last_reg[s] <= side_last_reg[s-1];
-        side_word_reg[s] <= side_word_reg[s-1];
-        side_a_reg[s]    <= side_a_reg[s-1];
-        side_b_reg[s]    <= side_b_reg[s-1];
+    for (g = 0; g < LANE_GROUPS; g = g + 1) begin
+      if (en_front && s1_valid_reg && lane_valid_next[g]) begin
+        op_a_reg[g] <= lane_a_next[g];
+        op_b_reg[g] <= lane_b_next[g];
       end
     end
   end
 
   // ---------------------------------------------------------------------
-  // modular multiplier groups
-  wire [       MUL_GROUPS-1:0] mm_valid;
-  wire [MUL_GROUPS*WORD_W-1:0] mm_r;
-  wire [ MUL_GROUPS*TAG_W-1:0] mm_tag;
+  // stage 3: lane products
+  reg                        m_valid_reg;
+  reg                        m_fresh_reg;
+  reg [                 2:0] m_close_reg;
+  reg [          WIDX_W-1:0] m_word_reg;
+  reg [                 2:0] m_add_target_reg;
+  reg [          WORD_W-1:0] m_add_reg;
+  reg [     LANE_GROUPS-1:0] m_lane_valid_reg;
+  reg [   2*LANE_GROUPS-1:0] m_lane_target_reg;
+  reg [      WORD_SUM_W-1:0] m_product_reg     [0:LANE_GROUPS-1];
+
+  reg [WORD_COEFS*SUM_W-1:0] product_next      [0:LANE_GROUPS-1];
+
+  always @(*) begin
+    for (g = 0; g < LANE_GROUPS; g = g + 1) begin
+      for (k = 0; k < WORD_COEFS; k = k + 1) begin
+        product_next[g][k*SUM_W+:SUM_W] =
+            op_a_reg[g][k*COEF_W+:COEF_W] * op_b_reg[g][k*COEF_W+:COEF_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!core_rst_n) begin
+      m_valid_reg <= 1'b0;
+    end else if (en_front) begin
+      m_valid_reg <= op_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (en_front && op_valid_reg) begin
+      m_fresh_reg       <= op_fresh_reg;
+      m_close_reg       <= op_close_reg;
+      m_word_reg        <= op_word_reg;
+      m_add_target_reg  <= op_add_target_reg;
+      m_add_reg         <= op_add_reg;
+      m_lane_valid_reg  <= op_lane_valid_reg;
+      m_lane_target_reg <= op_lane_target_reg;
+    end
+    for (g = 0; g < LANE_GROUPS; g = g + 1) begin
+      if (en_front && op_valid_reg && op_lane_valid_reg[g]) begin
+        m_product_reg[g] <= product_next[g];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // stage 4: lazy sums, closed words wait for a reducer
+  wire [LANE_GROUPS*WORD_SUM_W-1:0] m_products;
 
   genvar gg;
-  genvar gk;
 
   generate
-    for (gg = 0; gg < MUL_GROUPS; gg = gg + 1) begin : g_group
-      for (gk = 0; gk < WORD_COEFS; gk = gk + 1) begin : g_lane
-        wire             lane_valid;
-        wire [TAG_W-1:0] lane_tag;
-
-        sm_modmul #(
-            .TAG_W(TAG_W)
-        ) u_modmul (
-            .clk      (clk),
-            .rst_n    (core_rst_n),
-            .en       (en),
-            .in_valid (mul_valid_reg[gg]),
-            .in_a     (mul_a_reg[gg][gk*COEF_W+:COEF_W]),
-            .in_b     (mul_b_reg[gg][gk*COEF_W+:COEF_W]),
-            .in_p     (p),
-            .in_mu    (mu),
-            .in_tag   (mul_tag_reg[gg]),
-            .out_valid(lane_valid),
-            .out_r    (mm_r[gg*WORD_W+gk*COEF_W+:COEF_W]),
-            .out_tag  (lane_tag)
-        );
-
-        // every lane of a group carries the same valid and tag, so lane 0
-        // speaks for the group and the copies of the others are left open
-        if (gk == 0) begin : g_tag
-          assign mm_valid[gg] = lane_valid;
-          assign mm_tag[gg*TAG_W+:TAG_W] = lane_tag;
-        end else begin : g_tag_unused
-          /* verilator lint_off UNUSEDSIGNAL */
-          wire [TAG_W:0] unused_tag = {lane_valid, lane_tag};
-          /* verilator lint_on UNUSEDSIGNAL */
-        end
-      end
+    for (gg = 0; gg < LANE_GROUPS; gg = gg + 1) begin : g_products
+      assign m_products[gg*WORD_SUM_W+:WORD_SUM_W] = m_product_reg[gg];
     end
   endgenerate
 
-  // collect the products of a word
-  reg [WORD_W-1:0] prod_reg[0:2];
+  // A beat enters the sums only once every pending word leaves in this cycle,
+  // so a sum is never overwritten before its reducer has taken it.
+  assign en_front = en && (!m_valid_reg || acc_ready);
 
-  always @(posedge clk) begin
-    if (en) begin
-      for (k = 0; k < 3; k = k + 1) begin
-        for (g = 0; g < MUL_GROUPS; g = g + 1) begin
-          if (mm_valid[g] && mm_tag[g*TAG_W+:TAG_W] == k[TAG_W-1:0]) begin
-            prod_reg[k] <= mm_r[g*WORD_W+:WORD_W];
-          end
-        end
-      end
-    end
-  end
+  wire [           RED_GROUPS-1:0] red_valid;
+  wire [RED_GROUPS*WORD_SUM_W-1:0] red_x;
+  wire [     RED_GROUPS*TAG_W-1:0] red_tag;
 
-  // ---------------------------------------------------------------------
-  // post stage 1
-  //   TENSOR  q0 = c0, q1 = x - c0, q2 = c2
-  //   FINISH  q0 = product + cprime
-  //   KEYIP   q0, q1 = product + low fold
-  wire              post_valid = side_valid_reg[SIDE_STAGES] && side_last_reg[SIDE_STAGES];
-  reg  [WORD_W-1:0] q0_next;
-  reg  [WORD_W-1:0] q1_next;
-
-  always @(*) begin
-    for (k = 0; k < WORD_COEFS; k = k + 1) begin
-      q0_next[k*COEF_W+:COEF_W] = op_tensor ? prod_reg[0][k*COEF_W+:COEF_W] :
-          mod_add(prod_reg[0][k*COEF_W+:COEF_W], side_a_reg[SIDE_STAGES][k*COEF_W+:COEF_W], p);
-      q1_next[k*COEF_W+:COEF_W] = op_tensor ?
-          mod_sub(prod_reg[2][k*COEF_W+:COEF_W], prod_reg[0][k*COEF_W+:COEF_W], p) :
-          mod_add(prod_reg[1][k*COEF_W+:COEF_W], side_b_reg[SIDE_STAGES][k*COEF_W+:COEF_W], p);
-    end
-  end
-
-  reg              p1_valid_reg;
-  reg [WIDX_W-1:0] p1_word_reg;
-  reg [WORD_W-1:0] p1_q_reg     [0:2];
-
-  always @(posedge clk) begin
-    if (!core_rst_n) begin
-      p1_valid_reg <= 1'b0;
-    end else if (en) begin
-      p1_valid_reg <= post_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (en && post_valid) begin
-      p1_word_reg <= side_word_reg[SIDE_STAGES];
-      p1_q_reg[0] <= q0_next;
-      p1_q_reg[1] <= q1_next;
-      p1_q_reg[2] <= prod_reg[1];
-    end
-  end
+  sm_mac_acc #(
+      .LANE_GROUPS(LANE_GROUPS),
+      .RED_GROUPS (RED_GROUPS),
+      .WIDX_W     (WIDX_W)
+  ) u_acc (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .en            (en),
+      .in_take       (en_front && m_valid_reg),
+      .in_ready      (acc_ready),
+      .in_tensor     (op_tensor),
+      .in_fresh      (m_fresh_reg),
+      .in_close      (m_close_reg),
+      .in_word       (m_word_reg),
+      .in_lane_valid (m_lane_valid_reg),
+      .in_lane_target(m_lane_target_reg),
+      .in_product    (m_products),
+      .in_add_target (m_add_target_reg),
+      .in_add        (m_add_reg),
+      .red_valid     (red_valid),
+      .red_x         (red_x),
+      .red_tag       (red_tag)
+  );
 
   // ---------------------------------------------------------------------
-  // post stage 2 into the output buffer
-  //   TENSOR  c0 to port 0, c1 = q1 - c2 to port 1, c2 to port 2
-  //   FINISH  out to port 3
-  //   KEYIP   acc0 and acc1 to port 3, or with acc_in to ports 0 and 1 on
-  //           even words and 2 and 3 on odd ones, to balance the reads
-  reg [WORD_W-1:0] c1_next;
-  reg [WRITES-1:0] out_pend_next;
-  reg [       1:0] out_port_next [0:WRITES-1];
-  reg [SLOT_W-1:0] out_slot_next [0:WRITES-1];
+  // stages 5 to 8: one reduction per result word
+  wire [RED_GROUPS-1:0] out_valid;
+  wire [RED_GROUPS*WORD_W-1:0] out_data;
+  wire [RED_GROUPS*TAG_W-1:0] out_tag;
 
-  always @(*) begin
-    for (k = 0; k < WORD_COEFS; k = k + 1) begin
-      c1_next[k*COEF_W+:COEF_W] =
-          mod_sub(p1_q_reg[1][k*COEF_W+:COEF_W], p1_q_reg[2][k*COEF_W+:COEF_W], p);
-    end
-
-    out_pend_next = op_tensor ? 3'b111 : op_keyip ? 3'b011 : 3'b001;
-    out_port_next[2] = 2'd2;
-    out_slot_next[2] = slots[2*SLOT_W+:SLOT_W];
-    if (op_tensor) begin
-      out_port_next[0] = 2'd0;
-      out_port_next[1] = 2'd1;
-      out_slot_next[0] = slots[4*SLOT_W+:SLOT_W];
-      out_slot_next[1] = slots[5*SLOT_W+:SLOT_W];
-      out_slot_next[2] = slots[6*SLOT_W+:SLOT_W];
-    end else if (op_finish) begin
-      out_port_next[0] = 2'd3;
-      out_port_next[1] = 2'd3;
-      out_slot_next[0] = slots[3*SLOT_W+:SLOT_W];
-      out_slot_next[1] = slots[3*SLOT_W+:SLOT_W];
-    end else begin
-      out_port_next[0] = !acc_in ? 2'd3 : p1_word_reg[0] ? 2'd2 : 2'd0;
-      out_port_next[1] = !acc_in ? 2'd3 : p1_word_reg[0] ? 2'd3 : 2'd1;
-      out_slot_next[0] = slots[6*SLOT_W+:SLOT_W];
-      out_slot_next[1] = slots[7*SLOT_W+:SLOT_W];
-    end
-  end
-
-  reg [WRITES-1:0] out_pend_reg;
-  reg [       1:0] out_port_reg [0:WRITES-1];
-  reg [SLOT_W-1:0] out_slot_reg [0:WRITES-1];
-  reg [WORD_W-1:0] out_data_reg [0:WRITES-1];
-  reg [WIDX_W-1:0] out_word_reg;
-
-  // one write per port and cycle, lowest write first
-  reg [WRITES-1:0] out_take;
-  reg [ PORTS-1:0] port_used;
-  reg [ PORTS-1:0] port_valid;
-  reg [SLOT_W-1:0] port_slot    [ 0:PORTS-1];
-  reg [WORD_W-1:0] port_data    [ 0:PORTS-1];
-
-  always @(*) begin
-    out_take   = {WRITES{1'b0}};
-    port_used  = {PORTS{1'b0}};
-    port_valid = {PORTS{1'b0}};
-    for (q = 0; q < PORTS; q = q + 1) begin
-      port_slot[q] = {SLOT_W{1'b0}};
-      port_data[q] = {WORD_W{1'b0}};
-    end
-    for (k = 0; k < WRITES; k = k + 1) begin
-      for (q = 0; q < PORTS; q = q + 1) begin
-        if (out_pend_reg[k] && out_port_reg[k] == q[1:0] && !port_used[q]) begin
-          port_used[q]  = 1'b1;
-          port_valid[q] = 1'b1;
-          port_slot[q]  = out_slot_reg[k];
-          port_data[q]  = out_data_reg[k];
-          out_take[k]   = wr_ready[q];
-        end
-      end
-    end
-  end
-
-  // The pipeline only stops when a finished word meets an output buffer that
-  // still holds writes after this cycle. A KEYIP word with both writes on port
-  // 3 drains over two cycles while the next word is still being formed.
-  wire out_drain = (out_pend_reg & ~out_take) == {WRITES{1'b0}};
-
-  assign en = out_drain || !p1_valid_reg;
-
-  always @(posedge clk) begin
-    if (!core_rst_n) begin
-      out_pend_reg <= {WRITES{1'b0}};
-    end else if (out_drain) begin
-      out_pend_reg <= p1_valid_reg ? out_pend_next : {WRITES{1'b0}};
-    end else begin
-      out_pend_reg <= out_pend_reg & ~out_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_drain && p1_valid_reg) begin
-      out_word_reg    <= p1_word_reg;
-      out_data_reg[0] <= p1_q_reg[0];
-      out_data_reg[1] <= op_tensor ? c1_next : p1_q_reg[1];
-      out_data_reg[2] <= p1_q_reg[2];
-      for (k = 0; k < WRITES; k = k + 1) begin
-        out_port_reg[k] <= out_port_next[k];
-        out_slot_reg[k] <= out_slot_next[k];
-      end
-    end
-  end
-
-  genvar gq;
+  genvar gr;
 
   generate
-    for (gq = 0; gq < PORTS; gq = gq + 1) begin : g_out
-      assign wr_valid[gq] = port_valid[gq];
-      assign wr_slot[gq*SLOT_W+:SLOT_W] = port_slot[gq];
-      assign wr_word[gq*WIDX_W+:WIDX_W] = out_word_reg;
-      assign wr_data[gq*WORD_W+:WORD_W] = port_data[gq];
+    for (gr = 0; gr < RED_GROUPS; gr = gr + 1) begin : g_red
+      sm_mac_red #(
+          .TAG_W(TAG_W)
+      ) u_red (
+          .clk      (clk),
+          .rst_n    (core_rst_n),
+          .en       (en),
+          .in_valid (red_valid[gr]),
+          .in_x     (red_x[gr*WORD_SUM_W+:WORD_SUM_W]),
+          .in_tag   (red_tag[gr*TAG_W+:TAG_W]),
+          .p        (p),
+          .mu       (mu),
+          .fold_add (fold_add),
+          .fold_sub (fold_sub),
+          .out_valid(out_valid[gr]),
+          .out_r    (out_data[gr*WORD_W+:WORD_W]),
+          .out_tag  (out_tag[gr*TAG_W+:TAG_W])
+      );
     end
   endgenerate
+
+  // ---------------------------------------------------------------------
+  // stage 9: output buffer
+  sm_mac_out #(
+      .LOGN_MAX  (LOGN_MAX),
+      .RED_GROUPS(RED_GROUPS)
+  ) u_out (
+      .clk     (clk),
+      .rst_n   (core_rst_n),
+      .op      (op),
+      .acc_in  (acc_in),
+      .slots   (slots),
+      .in_valid(out_valid),
+      .in_data (out_data),
+      .in_tag  (out_tag),
+      .en      (en),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr_slot (wr_slot),
+      .wr_word (wr_word),
+      .wr_data (wr_data)
+  );
 
 endmodule

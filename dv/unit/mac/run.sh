@@ -15,8 +15,13 @@ cd "$root"
 common_sources=(rtl/common/*.v)
 unit_sources=(
   rtl/mac/sm_mac_port.v
+  rtl/mac/sm_mac_acc.v
+  rtl/mac/sm_mac_red.v
+  rtl/mac/sm_mac_out.v
   rtl/mac/sm_mac_core.v
   rtl/mac/sm_mac.v
+  rtl/mac/sm_mac_acc_chk.sv
+  rtl/mac/sm_mac_core_chk.sv
   rtl/mac/sm_mac_chk.sv
   rtl/mac/sm_mac_port_chk.sv
 )
@@ -68,7 +73,7 @@ run_bench() {
     passed=$((passed + p))
     failed=$((failed + f))
     echo "$name BUTTERFLIES=$butterflies LOGN_MAX=$logn_max seed $seed: $line"
-    grep -E '^chain 0 pass|waited for a grant|FAIL' "$log" | head -8
+    grep -E '^rate|waited for a grant|FAIL' "$log" | head -8
   done
 }
 

@@ -15,9 +15,7 @@ module tb_mac;
   localparam int VEC_MAX = 1 << 18;
   localparam int IDLE_LIMIT = 2000;
   localparam int STALL_LIMIT = 50000;
-  localparam int LANE_GROUPS = (BUTTERFLIES / 4 > 3) ? 3 : BUTTERFLIES / 4;
-  localparam int TENSOR_CYCLES = ((3 + LANE_GROUPS - 1) / LANE_GROUPS > 2) ?
-                                 (3 + LANE_GROUPS - 1) / LANE_GROUPS : 2;
+  localparam int LANE_GROUPS = BUTTERFLIES / 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -253,6 +251,33 @@ module tb_mac;
     end
   end
 
+  function automatic string op_name(int op);
+    return op == MAC_TENSOR ? "TENSOR" : op == MAC_KEYIP ? "KEYIP" : "FINISH";
+  endfunction
+
+  // Cycle bound of a full-rate pass: the accesses of a word on the busiest
+  // port, or the products of a word over the lane groups, whichever is more.
+  // TENSOR has 7 accesses and KEYIP 4 per digit and 2 more with acc_in, all
+  // over four ports, and FINISH has one per port.
+  function automatic int pass_limit(int op, int ndig, int acc_in, int words);
+    int port_tenths;
+    int lane_tenths;
+    int products;
+    if (op == MAC_TENSOR) begin
+      port_tenths = 20;
+      products = 3;
+    end else if (op == MAC_KEYIP) begin
+      port_tenths = acc_in ? 25 : 20;
+      products = 2 * ((ndig == 2 || acc_in) ? 2 : 1);
+    end else begin
+      port_tenths = 10;
+      products = 1;
+    end
+    lane_tenths = 10 * ((products + LANE_GROUPS - 1) / LANE_GROUPS);
+    if (op == MAC_KEYIP && LANE_GROUPS >= 2) lane_tenths = 10 * (products / 2);
+    return (port_tenths > lane_tenths ? port_tenths : lane_tenths) * words / 10 + 40;
+  endfunction
+
   // pass completion
   longint pass_cycles[$];
   int     pass_ops   [$];
@@ -417,6 +442,7 @@ module tb_mac;
     int flags;
     int bad;
     bit aborted;
+    int limit;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "vectors.hex";
@@ -526,12 +552,14 @@ module tb_mac;
           flags = int'(field(pass_ops[k], 0));
           $display("chain %0d pass %0d: op %0d ndig %0d acc_in %0d, %0d words in %0d cycles", c, k,
                    flags & 3, (flags >> 4) & 3, (flags >> 8) & 1, words, pass_cycles[k]);
-          if ((flags & 3) == MAC_TENSOR) begin
-            // two cycles a word at the ports, three products shared by the lanes
-            if (pass_cycles[k] > TENSOR_CYCLES * words + 40)
-              fail($sformatf("TENSOR took %0d cycles for %0d words", pass_cycles[k], words));
-            else passed++;
-          end
+          $display("rate %s ndig %0d acc_in %0d: %0.3f cycles per scratchpad word",
+                   op_name((flags & 3)), (flags >> 4) & 3, (flags >> 8) & 1,
+                   real'(pass_cycles[k]) / real'(words));
+          limit = pass_limit(flags & 3, (flags >> 4) & 3, (flags >> 8) & 1, words);
+          if (pass_cycles[k] > limit)
+            fail($sformatf("%s took %0d cycles for %0d words, limit %0d", op_name(flags & 3),
+                           pass_cycles[k], words, limit));
+          else passed++;
         end
       end
       pass_cycles.delete();
