@@ -57,7 +57,8 @@ sm_spad     32 ``sm_ram_sp`` banks with one ``sm_spad_arb`` each
 sm_ntt      ``sm_ntt_seed``, ``sm_ntt_geom``, ``sm_ntt_addr``,
             ``sm_ntt_twiddle``, ``sm_ntt_datapath`` with 16
             ``sm_ntt_butterfly``
-sm_mac      four ``sm_mac_port`` and ``sm_mac_core``
+sm_mac      four ``sm_mac_port`` and ``sm_mac_core`` with ``sm_mac_acc``,
+            two ``sm_mac_red`` and ``sm_mac_out``
 sm_bconv    ``sm_bconv_feed``, ``sm_bconv_in``, ``sm_bconv_array`` with 17
             ``sm_bconv_pe``, ``sm_scale`` with two ``sm_scale_red``,
             ``sm_bconv_wr``
@@ -105,14 +106,11 @@ Lazy sums and wide reducers
 
 Two places add several products before reducing once.
 
-The KEYIP sum in ``sm_mac_core`` is 64 bits per coefficient. It holds the
-products ``ext_d key_{m,d}`` of at most two digits (each below 2^62) and, in a
-later chunk, the old accumulator, so it stays below 2^63 + 2^31. The fold
-splits it into ``hi = sum[63:32]`` and ``lo = sum[31:0]``, each below 2^32 and
-so below 4p, and brings both into ``[0, p)`` by subtracting 0, p, 2p or 3p in
-parallel. The result is ``(hi' c32 + lo') mod p`` with one Barrett multiply,
-where ``c32 = 2^32 mod p`` is the 32-bit negation of 3p when 3p fits 32 bits
-and of 2p otherwise. It is computed when the pass is accepted.
+The sums of ``sm_mac_acc`` are 64 bits per coefficient. They hold the
+unreduced TENSOR, KEYIP and FINISH results, the largest being a two-digit KEYIP
+sum with the old accumulator, below ``2 p^2 + p``. Each finished sum is folded
+below 2^62 and reduced once by ``sm_modred``, as described under
+Multiply-accumulate.
 
 The converter accumulator in each processing element is 67 bits per lane. A
 62-bit part takes the 62-bit products, and the carries out of bit 62 are
@@ -622,8 +620,9 @@ Multiply-accumulate (sm_mac)
 sm_mac runs one TENSOR, KEYIP or FINISH pass at a time on scratchpad ports 2
 to 5. Each port has its own ``sm_mac_port``, which walks a read sequence over
 the words of the pass and takes the writes that ``sm_mac_core`` hands back.
-The core pops one word from each port that the current step needs, computes
-and produces up to three result words. The pass is done when the count of
+The core pops one word from each port that the current step needs, multiplies
+in its lanes, sums the products of a word without reduction and reduces each
+finished sum once. The pass is done when the count of
 accepted writes reaches its total (3, 2 or 1 per word).
 
 ========= ================================ ================================
@@ -646,6 +645,59 @@ which also reads the old accumulators, is not the bottleneck. A TENSOR word and
 a two-digit KEYIP word each cost two cycles on the busiest port, and a FINISH
 word one.
 
+Lanes and lazy sums
+~~~~~~~~~~~~~~~~~~~
+
+The core has ``2 * BUTTERFLIES`` lanes in ``BUTTERFLIES / 4`` groups of eight,
+one lane per coefficient of a word. A lane is a 32x32 multiply between
+registered operands and a registered 64-bit product, so nothing follows the
+multiply in its stage. All three operations use the same lanes, and in a
+phase product j runs on group ``j mod G``, with G the number of groups.
+
+========= =============================== ================================ ===============
+Operation Products per word               Sums                             Largest sum
+========= =============================== ================================ ===============
+TENSOR    ``a0 b0``, ``a1 b1``,           ``c0``, ``c1 = x - c0 - c2``,    ``2 p^2`` (c1)
+          ``x = (a0 + a1)(b0 + b1)``      ``c2``
+KEYIP     ``ext key0`` and ``ext key1``   acc0, acc1, each with the old    ``2 p^2 + p``
+          per digit                       accumulator (``acc_in``)
+FINISH    ``(acc + H - conv) P_INV``      ``out = product + c'``           ``p^2 + p``
+========= =============================== ================================ ===============
+
+Residues are below 2^31, so ``a0 + a1`` and ``b0 + b1`` fit 32 bits and we
+form them without reduction. Then ``x - c0 - c2 = a0 b1 + a1 b0`` exactly.
+``sm_mac_acc`` holds three word sums of 64 bits per coefficient, which covers
+every row of the table. A beat adds its products and its addend (the old
+accumulator word or c') through a carry-save stage and one 64-bit
+carry-propagate add. The c1 sum takes x with the c0 and c2 products of the same
+beat negated, so a partial c1 can be negative in two's complement while the
+finished one is exact. The first beat of a word starts every sum afresh.
+
+KEYIP at 16 butterflies puts digit 0 on groups 0 and 1 and digit 1 on groups 2
+and 3, one step per digit. With 8 butterflies TENSOR takes two phases per word
+and KEYIP one per step. With 4 butterflies TENSOR takes three phases and KEYIP
+two per step.
+
+Reduction
+~~~~~~~~~
+
+The beat that adds the last term of a sum closes it, and the sum then waits in
+its accumulator for a reducer. Two ``sm_mac_red`` groups (one at 4 butterflies)
+each take one closed word per cycle, lowest sum first, and tag it with its sum
+and word index. A new beat enters the sums only when every closed word leaves
+in that cycle, so a sum is never overwritten before it is taken. A TENSOR word
+closes three sums, which the two groups take in two cycles, the same time the
+ports need for the word.
+
+A reducer first folds the sum below 2^62, the input range of ``sm_modred``.
+With ``x = t 2^62 + y`` and ``t = x[63:62]``, it forms ``y + F_t`` and
+``y + F_t - p`` side by side, where ``F_t = t 2^62 mod p``, and takes the
+second when bit 62 of the first is set. The result is below 2^62 and is reduced
+by the three Barrett stages of ``sm_modred``. ``F_1 = 2^62 mod p`` equals
+``-(p mu) mod 2^32`` because ``mu = floor(2^62 / p)``. The core computes it and
+``F_2``, ``F_3`` in the five cycles after a pass is accepted, which is well
+before the first sum closes.
+
 Core pipeline
 ~~~~~~~~~~~~~
 
@@ -653,32 +705,48 @@ Core pipeline
 Stage  Content
 ====== ======================================================================
 0      Pop the operands of one step, once per phase
-1      TENSOR pre-adds ``a0 + a1`` and ``b0 + b1``, FINISH ``acc + H``,
-       KEYIP raw products ``ext key0`` and ``ext key1`` (two groups of eight
-       32x32 multipliers)
-2      FINISH subtracts conv, KEYIP adds the products into the two 64-bit
-       sums (the first step of a word starts them afresh)
-3      KEYIP fold of the sums, selection of the multiplier operands
-4 to 7 Three groups of eight ``sm_modmul`` lanes
-8      Collection of the products of a word by tag
-9      TENSOR ``x - c0``, FINISH ``+ c'``, KEYIP ``+ lo'``
-10     TENSOR ``c1 = x - c0 - c2``, into the output buffer
+1      TENSOR ``a0 + a1`` and ``b0 + b1``, FINISH ``acc + H``, on the queue
+       heads
+2      FINISH subtracts conv, lane operands of the phase
+3      Lane products
+4      Lazy sums in ``sm_mac_acc``
+5      Fold below 2^62 in ``sm_mac_red``
+6 to 8 Barrett stages 2 to 4 of ``sm_modred``
+9      Output registers in ``sm_mac_out``, one per reducer group
 ====== ======================================================================
 
-TENSOR computes three products per coefficient, ``c0 = a0 b0``,
-``c2 = a1 b1`` and ``x = (a0 + a1)(b0 + b1)``, and ``c1 = x - c0 - c2``. FINISH
-computes ``c' + (acc + H - conv) P_INV``. KEYIP steps through the digits of the
-chunk, one step per digit, and sends the folded sums through the multipliers
-once per word. Smaller builds share fewer groups in phases. With
-``BUTTERFLIES`` = 8 there are two groups and TENSOR takes two phases per word,
-and with 4 there is one group with three phases and one raw group that KEYIP
-uses in two phases. A single enable advances every stage. It drops
-only when a finished word meets an output buffer that still holds writes the
-port queues cannot take.
+The reducers and the output registers advance together and stop only when a
+result meets an output register that still holds a write its port queue cannot
+take. Stages 0 to 4 stop with them, and also when a beat would change a sum
+that is still waiting for a reducer.
 
 On ``abort`` the ports stop issuing, a held request waits for its grant, and
 the reads in flight return. Then the queues and the core are reset together and
 ``idle`` rises.
+
+Rates
+~~~~~
+
+The sm_mac unit bench (``dv/unit/mac/run.sh``, part of ``make test``) prints
+the rate of every pass of its full-rate chain at N = 2^12 (512 words) as the
+cycles from acceptance to ``pass_done`` per scratchpad word, and fails a pass
+that is slower than the port and lane counts allow. The previous datapath, with
+24 Barrett multipliers for TENSOR and FINISH and 16 raw multipliers for KEYIP,
+was measured with the same chain.
+
+========================== =============== =============== ===============
+Pass                       16 butterflies  8 butterflies   4 butterflies
+========================== =============== =============== ===============
+TENSOR                     2.035 (2.035)   2.035 (2.039)   3.035 (3.039)
+KEYIP, two digits          2.037 (2.041)   2.037 (2.041)   4.035 (4.041)
+KEYIP, two digits, acc_in  2.529 (2.533)   2.529 (2.533)   4.035 (4.039)
+KEYIP, one digit           2.035 (2.039)   2.035 (2.039)   2.035 (2.041)
+KEYIP, one digit, acc_in   2.527 (2.531)   2.527 (2.531)   4.035 (4.039)
+FINISH                     1.035 (1.039)   1.035 (1.039)   1.035 (1.039)
+========================== =============== =============== ===============
+
+The figure in parentheses is the previous datapath. The ports set the rate at
+8 and 16 butterflies, and the lanes at 4.
 
 Base converter (sm_bconv and sm_scale)
 --------------------------------------
