@@ -13,7 +13,7 @@ JOBS = os.environ.get("JOBS", "4")
 BATCH = 24
 
 
-def run_sby(name, sby, tasks):
+def run_sby(name, sby, tasks, cwd=None):
     """Run the tasks in batches, because sby opens every task of a call at once."""
     work = BUILD / name
     log = []
@@ -22,7 +22,7 @@ def run_sby(name, sby, tasks):
         batch = tasks[start:start + BATCH]
         proc = subprocess.run(
             ["sby", "-f", "-j", JOBS, "--prefix", str(work / name), str(sby)] + batch,
-            cwd=work, capture_output=True, text=True, timeout=3600,
+            cwd=cwd or work, capture_output=True, text=True, timeout=3600,
         )
         out = proc.stdout + proc.stderr
         log.append(out)
@@ -47,3 +47,67 @@ def test_modred_range():
     tasks = gen.stdout.split()
     assert len(tasks) > 200, "too few primes in the task list"
     run_sby("modred", sby, tasks)
+
+
+
+def task_options(sby, task):
+    """Mode and depth of one task from the [options] section of an sby file."""
+    lines = sby.read_text().splitlines()
+    names = {task}
+    options = {}
+    section = None
+    for line in lines:
+        line = line.strip()
+        if line.startswith("["):
+            section = line
+            continue
+        if section == "[tasks]" and line.split()[:1] == [task]:
+            names.update(line.split()[1:])
+        if section != "[options]" or not line:
+            continue
+        if ":" in line:
+            prefix, line = line.split(":", 1)
+            prefix = prefix.split()
+            negated = all(n.startswith("~") for n in prefix)
+            if bool(names & {n.lstrip("~") for n in prefix}) == negated:
+                continue
+        key, value = line.split(None, 1)
+        options[key] = value.strip()
+    return options.get("mode"), int(options.get("depth", "20"))
+
+
+def reached_depth(task_dir):
+    """Cycles a bounded task has checked, from the abc bmc3 or smtbmc log."""
+    text = (task_dir / "logfile.txt").read_text()
+    frames = [int(n) for n in re.findall(r"No output asserted in (\d+) frames", text)]
+    steps = [int(n) + 1 for n in re.findall(r"Checking assertions in step (\d+)\.\.", text)]
+    return max(frames + steps + [0])
+
+
+def run_proof(name, tasks):
+    """Run tasks of dv/formal/NAME/NAME.sby; a bounded task must reach its depth."""
+    work = BUILD / name
+    work.mkdir(parents=True, exist_ok=True)
+    sby = ROOT / "dv/formal" / name / f"{name}.sby"
+    # the sby file names its sources relative to its own directory
+    run_sby(name, sby, tasks, cwd=sby.parent)
+    for task in tasks:
+        mode, depth = task_options(sby, task)
+        if mode == "bmc":
+            reached = reached_depth(work / f"{name}_{task}")
+            assert reached >= depth, f"{name}_{task}: checked {reached} of {depth} cycles"
+
+
+def test_ntt_banks():
+    """NTT lanes use distinct banks, unbounded; ownership and pass order from N = 2^6."""
+    run_proof("ntt_banks", ["b4_n5", "b4_n6", "b4_n8", "b8_n7", "b16_n8"])
+
+
+def test_seq_order():
+    """No pass issued before the earlier passes it depends on have completed, bounded."""
+    run_proof("seq_order", ["slot_mul", "limb_mul", "slot_free", "limb_free"])
+
+
+def test_cmd_ring():
+    """Every ring entry handed over once and recorded once, bounded, with its covers."""
+    run_proof("cmd_ring", ["prove", "cover"])
