@@ -54,7 +54,8 @@ sm_seq      ``sm_seq_expand`` with ``sm_seq_rom`` and ``sm_seq_decode``,
 sm_dma      ``sm_dma_rd`` and ``sm_dma_wr``, each with two ``sm_dma_gen``,
             an ``sm_dma_arb``, an ``sm_dma_pool`` and an ``sm_dma_xtab``
 sm_spad     32 ``sm_ram_sp`` banks with one ``sm_spad_arb`` each
-sm_ntt      ``sm_ntt_seed``, ``sm_ntt_geom``, ``sm_ntt_addr``,
+sm_ntt      ``sm_ntt_seed`` with ``sm_ntt_seed_decode`` and
+            ``sm_ntt_seed_file``, ``sm_ntt_geom``, ``sm_ntt_addr``,
             ``sm_ntt_twiddle``, ``sm_ntt_datapath`` with 16
             ``sm_ntt_butterfly``
 sm_mac      four ``sm_mac_port`` and ``sm_mac_core``
@@ -586,6 +587,23 @@ A fused transfer runs the program twice, into two banks of bases. The engine
 holds one stage of seeds, which the control releases in the last warm-up cycle
 of the stage that uses them, and then computes the next stage's while that
 stage runs.
+
+``sm_ntt_seed`` keeps the sequencing, the pending bits and the multiplier.
+``sm_ntt_seed_decode`` turns the program counter and the stage geometry into
+the operation (two sources, a destination and whether the slot is needed), and
+``sm_ntt_seed_file`` holds the register file and the seed registers that the
+twiddle generator reads. The register and destination numbers are in
+``sm_ntt_seed.vh``.
+
+Because the seeds are released in the eighth cycle of a stage, a stage must
+still be reading then. At supported sizes the shortest stage reads for 128
+cycles (N = 2^12, 16 butterflies), but a stage of four or five read cycles ends
+first. Its seeds are never released and sm_ntt runs the stage again and again.
+This happens below N = 2^6 with four butterflies, 2^7 with eight and 2^8 with
+sixteen. sm_seq refuses every log2 N below 12 (bad parameter set), so such a
+pass is never issued, and we keep the control as it is rather than add logic
+for sizes the block does not support. The formal bank proof at N = 2^5 works
+around it (``dv/formal/README.rst``).
 
 The first forward stage and the last inverse stage have a single group and use
 a constant twiddle instead of the generator. The inverse folds ``N^-1`` into
