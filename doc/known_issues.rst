@@ -37,11 +37,15 @@ Targets not yet measured
 Verification
 ------------
 
-- The formal proofs of bank distinctness at N = 2^5 with four butterflies, of
-  no limb read before its producer has written it, and of no command lost or
-  duplicated are not yet part of ``make formal``. The matching concurrent
-  assertions run in every simulation (``sm_ntt_chk``, ``sm_seq_chk``,
+- The formal proofs of no limb read before its producer has written it, and of
+  no command lost or duplicated are not yet part of ``make formal``. The
+  matching concurrent assertions run in every simulation (``sm_seq_chk``,
   ``sm_cmd_chk``).
+- sm_ntt does not finish a pass when a stage reads for fewer cycles than the
+  twiddle warm-up, which happens below N = 2^6 with four butterflies (2^7 with
+  eight, 2^8 with sixteen). sm_seq refuses these sizes. The bank proof at
+  N = 2^5 therefore runs sm_ntt with a free stand-in for its seed engine, and
+  ownership and pass order are checked in simulation only.
 - The 30 mutants of ``dv/mutants/mutants.tsv`` are drawn and committed, and
   ``make mutants`` runs them, but not yet in CI. 23 are killed by their unit
   benches, m28 is proved equivalent with eqy, and m09 and m30 are gone

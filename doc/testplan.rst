@@ -81,9 +81,12 @@ Formal
 ------
 
 SymbiYosys proves the Barrett reducer's output range at 12-bit primes
-(``dv/formal/modmul``). The bank-distinctness proof at N = 2^5 with four
-butterflies, the read-before-write proof per workspace limb, and the
-no-lost-command proof are planned.
+(``dv/formal/modmul``). It proves, unbounded, that the scratchpad accesses of
+sm_ntt fall in distinct banks in every cycle, at N = 2^5 with four butterflies
+and from N = 2^6 to 2^8 with four, eight and sixteen (``dv/formal/ntt_banks``).
+A cover task of depth 64 cycles shows that every transfer of both directions,
+the fused one included, reads and writes at N = 2^5. The read-before-write
+proof per workspace limb and the no-lost-command proof are planned.
 
 Cover points
 ------------

@@ -4,10 +4,10 @@ module sm_ntt_banks_prop #(
     parameter BUTTERFLIES = 4,
     // smallest log2 N the environment offers
     parameter LOGN_LOW = 5,
-    // ownership and pass order at the scratchpad port
-    parameter CHECK_PASSES = 1,
     // invariants on the unit's registers that make the proof inductive
-    parameter HELPERS = 1
+    parameter HELPERS = 1,
+    // sm_ntt_seed is read as the free stand-in, see sm_ntt_seed_free.v
+    parameter FREE_SEEDS = 0
 ) (
     input                         clk,
     input                         pass_valid,
@@ -102,18 +102,51 @@ module sm_ntt_banks_prop #(
     end
   end
 
-  // bank of every lane access, group and bank within the group
-  wire [2:0] own_group = spad_slot[3:1];
+  // The scratchpad decodes the lane accesses with its own mapping. Its
+  // clients stay idle, and its read data is not fed back, so only the
+  // decode is left after the unused logic is removed.
+  wire [      SPAD_PORTS-1:0] c_req_ready;
+  wire [      SPAD_PORTS-1:0] c_rd_valid;
+  wire [SPAD_PORTS*WORD_W-1:0] c_rd_data;
+  wire [    LANES*WORD_W-1:0] ntt_rd_data;
+
+  sm_spad #(
+      .LOGN_MAX   (LOGN_MAX),
+      .L_MAX      (L_MAX),
+      .BUTTERFLIES(BUTTERFLIES),
+      .AXI_ADDR_W (AXI_ADDR_W)
+  ) u_spad (
+      .clk        (clk),
+      .rst_n      (rst_n_reg),
+      .c_req_valid({SPAD_PORTS{1'b0}}),
+      .c_req_ready(c_req_ready),
+      .c_req_write({SPAD_PORTS{1'b0}}),
+      .c_req_slot ({(SPAD_PORTS * SLOT_W) {1'b0}}),
+      .c_req_word ({(SPAD_PORTS * WIDX_W) {1'b0}}),
+      .c_req_wdata({(SPAD_PORTS * WORD_W) {1'b0}}),
+      .c_rd_valid (c_rd_valid),
+      .c_rd_data  (c_rd_data),
+      .ntt_own    (spad_own),
+      .ntt_slot   (spad_slot),
+      .ntt_rd_en  (spad_rd_en),
+      .ntt_rd_alt (spad_rd_alt),
+      .ntt_rd_word(spad_rd_word),
+      .ntt_rd_data(ntt_rd_data),
+      .ntt_wr_en  (spad_wr_en),
+      .ntt_wr_alt (spad_wr_alt),
+      .ntt_wr_word(spad_wr_word),
+      .ntt_wr_data(spad_wr_data)
+  );
+
+  // bank of every lane access as the scratchpad decodes it
   wire [BANK_IDX_W-1:0] rd_bank[0:LANES-1];
   wire [BANK_IDX_W-1:0] wr_bank[0:LANES-1];
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [WIDX_W-1:0] rd_word = spad_rd_word[lane*WIDX_W+:WIDX_W];
-      wire [WIDX_W-1:0] wr_word = spad_wr_word[lane*WIDX_W+:WIDX_W];
-      assign rd_bank[lane] = {(spad_rd_alt[lane] ? NTT_GROUP[2:0] : own_group), spad_bank(rd_word)};
-      assign wr_bank[lane] = {(spad_wr_alt[lane] ? NTT_GROUP[2:0] : own_group), spad_bank(wr_word)};
+      assign rd_bank[lane] = u_spad.ntt_rd_bank[lane];
+      assign wr_bank[lane] = u_spad.ntt_wr_bank[lane];
     end
   endgenerate
 
@@ -368,38 +401,6 @@ module sm_ntt_banks_prop #(
     end
   endgenerate
 
-  // accepted passes, oldest first
-  reg  [3:0] queue0_reg;
-  reg  [3:0] queue1_reg;
-  reg  [3:0] queue2_reg;
-  reg  [3:0] queue3_reg;
-  reg  [2:0] queue_count_reg;
-  wire       accept = pass_valid && pass_ready;
-  wire [3:0] owner_slot = pass_done ? queue1_reg : queue0_reg;
-  wire       owner_valid = pass_done ? (queue_count_reg > 3'd1) : (queue_count_reg != 3'd0);
-  wire [2:0] fill = queue_count_reg - {2'd0, pass_done};
-
-  always @(posedge clk) begin
-    if (!rst_n_reg || abort) begin
-      queue_count_reg <= 3'd0;
-    end else begin
-      queue_count_reg <= queue_count_reg + {2'd0, accept} - {2'd0, pass_done};
-    end
-    if (pass_done) begin
-      queue0_reg <= queue1_reg;
-      queue1_reg <= queue2_reg;
-      queue2_reg <= queue3_reg;
-    end
-    if (accept) begin
-      case (fill)
-        3'd0: queue0_reg <= pass_slot;
-        3'd1: queue1_reg <= pass_slot;
-        3'd2: queue2_reg <= pass_slot;
-        default: queue3_reg <= pass_slot;
-      endcase
-    end
-  end
-
   wire rd_any = |spad_rd_en;
   wire wr_any = |spad_wr_en;
 
@@ -426,29 +427,56 @@ module sm_ntt_banks_prop #(
     end
   endgenerate
 
-  always @(*) begin
-    if (rst_n_reg && CHECK_PASSES != 0) begin
-      // every access is owned and belongs to the oldest pass not yet done
-      if (rd_any || wr_any) begin
-        assert (spad_own);
-        assert (owner_valid);
-        assert (spad_slot == owner_slot);
+  // Free stage offers: a later stage is offered only once sm_ntt has loaded
+  // a pass with a stage 0, and its index is in range of that pass.
+  generate
+    if (FREE_SEEDS != 0) begin : g_free_seeds
+      reg       loaded_reg;
+      reg [3:0] run_stage_reg;
+      reg       run_inverse_reg;
+      reg       run_fused_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n_reg) begin
+          loaded_reg <= 1'b0;
+        end else if (u_dut.start && u_dut.next_first) begin
+          loaded_reg <= 1'b1;
+        end
+        if (u_dut.start) begin
+          run_stage_reg   <= u_dut.seed_stage;
+          run_inverse_reg <= u_dut.next_inverse;
+          run_fused_reg   <= u_dut.n_fused;
+        end
       end
 
-      // done only for an accepted pass
-      if (pass_done) begin
-        assert (queue_count_reg != 3'd0);
+      always @(*) begin
+        if (rst_n_reg && u_dut.seed_valid && u_dut.seed_stage != 4'd0) begin
+          assume (loaded_reg && u_dut.seed_stage < f_stages(u_dut.cur_logn_reg));
+        end
       end
-      assert (queue_count_reg < 3'd4);
-    end
-  end
 
-  // reachability of the checked situations
-  always @(*) begin
-    if (rst_n_reg) begin
-      cover (pass_done && queue_count_reg == 3'd2);
-      cover (rd_any && wr_any);
+      // every transfer of both directions reads and writes, the fused one included
+      genvar cover_stage;
+      genvar cover_inverse;
+      for (cover_stage = 0; cover_stage < 4; cover_stage = cover_stage + 1) begin : g_stage
+        for (cover_inverse = 0; cover_inverse < 2; cover_inverse = cover_inverse + 1) begin : g_dir
+          always @(*) begin
+            if (rst_n_reg && cover_stage < f_stages(LOGN_MAX[4:0])) begin
+              cover (rd_any && run_stage_reg == cover_stage && run_inverse_reg == cover_inverse &&
+                     u_dut.cur_logn_reg == LOGN_MAX[4:0]);
+              cover (wr_any && !u_dut.st_active_reg && run_stage_reg == cover_stage &&
+                     run_inverse_reg == cover_inverse && u_dut.cur_logn_reg == LOGN_MAX[4:0]);
+            end
+          end
+        end
+      end
+      always @(*) begin
+        if (rst_n_reg) begin
+          cover (rd_any && run_fused_reg);
+          cover (wr_any && !u_dut.st_active_reg && run_fused_reg);
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule
