@@ -2,6 +2,7 @@ rtl/cmd/sm_cmd_chk.sv
 rtl/dma/sm_dma_chk.sv
 rtl/spad/sm_spad_chk.sv
 rtl/ntt/sm_ntt_chk.sv
+rtl/ntt/sm_ntt_pass_chk.sv
 rtl/mac/sm_mac_port_chk.sv
 rtl/mac/sm_mac_chk.sv
 rtl/bconv/sm_bconv_chk.sv

@@ -30,12 +30,19 @@ module sm_ntt_chk #(
     input [31:0] seed_wb_value,
     input [31:0] seed_p,
     input [ 4:0] seed_inflight,
+    input [ 4:0] seed_pc,
     input        seed_valid,
-    input        seed_release
+    input        seed_release,
+    input        wr_last
 );
 
   localparam LANES = BUTTERFLIES / 4;
   localparam WIDX_W = LOGN_MAX - 3;
+
+  // seed program slots
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ntt/sm_ntt_seed.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   function automatic logic [1:0] bank_of(input logic [WIDX_W-1:0] word);
     logic [1:0] b;
@@ -151,6 +158,8 @@ module sm_ntt_chk #(
   ) |-> spad_wr_alt == $past(
       spad_wr_alt
   ));
+  a_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_last |-> wr_any);
   a_written_residues :
   assert property (@(posedge clk) disable iff (!rst_n) wr_any |-> residues_below(
       spad_wr_en, spad_wr_data, dp_p
@@ -163,6 +172,8 @@ module sm_ntt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) seed_inflight <= 5'd5);
   a_seed_residue :
   assert property (@(posedge clk) disable iff (!rst_n) seed_wb_valid |-> seed_wb_value < seed_p);
+  a_seed_pc_range :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_pc <= OP_END);
   a_seed_release_full :
   assert property (@(posedge clk) disable iff (!rst_n) seed_release |-> seed_valid);
 
@@ -197,6 +208,8 @@ bind sm_ntt sm_ntt_chk #(
     .seed_wb_value(u_seed.wb_value),
     .seed_p       (u_seed.p_reg),
     .seed_inflight(u_seed.inflight_reg),
+    .seed_pc      (u_seed.pc_reg),
     .seed_valid   (seed_valid),
-    .seed_release (seed_release)
+    .seed_release (seed_release),
+    .wr_last      (wr_last_reg)
 );

@@ -13,7 +13,7 @@ rtl=("$root"/rtl/common/*.v)
 while read -r file; do
   rtl+=("$root/$file")
 done <"$root/rtl/ntt/sm_ntt.f"
-rtl+=("$root/rtl/ntt/sm_ntt_chk.sv")
+rtl+=("$root/rtl/ntt/sm_ntt_chk.sv" "$root/rtl/ntt/sm_ntt_pass_chk.sv")
 
 total_pass=0
 total_fail=0

@@ -3,16 +3,16 @@
 module sm_ntt_pass_chk #(
     parameter BUTTERFLIES = 16
 ) (
-    input       clk,
-    input       rst_n,
-    input       pass_valid,
-    input       pass_ready,
-    input [3:0] pass_slot,
-    input [4:0] pass_logn,
-    input       pass_done,
-    input       abort,
-    input       spad_own,
-    input [3:0] spad_slot,
+    input                     clk,
+    input                     rst_n,
+    input                     pass_valid,
+    input                     pass_ready,
+    input [              3:0] pass_slot,
+    input [              4:0] pass_logn,
+    input                     pass_done,
+    input                     abort,
+    input                     spad_own,
+    input [              3:0] spad_slot,
     input [BUTTERFLIES/4-1:0] spad_rd_en,
     input [BUTTERFLIES/4-1:0] spad_wr_en
 );
