@@ -597,8 +597,8 @@ twiddle generator reads. The register and destination numbers are in
 
 Because the seeds are released in the eighth cycle of a stage, a stage must
 still be reading then. At supported sizes the shortest stage reads for 128
-cycles (N = 2^12, 16 butterflies), but a stage of four or five read cycles ends
-first. Its seeds are never released and sm_ntt runs the stage again and again.
+cycles (N = 2^12, 16 butterflies), but a stage that reads for only four cycles
+ends first. Its seeds are never released and sm_ntt runs the stage again and again.
 This happens below N = 2^6 with four butterflies, 2^7 with eight and 2^8 with
 sixteen. sm_seq refuses every log2 N below 12 (bad parameter set), so such a
 pass is never issued, and we keep the control as it is rather than add logic

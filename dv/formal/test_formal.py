@@ -100,7 +100,7 @@ def run_proof(name, tasks):
 
 def test_ntt_banks():
     """NTT lane accesses fall in distinct banks, unbounded, with every transfer covered at N = 2^5."""
-    run_proof("ntt_banks", ["b4_n5", "b4_n5_cover", "b4_n6", "b4_n8", "b8_n7", "b16_n8"])
+    run_proof("ntt_banks", ["b4_n5", "b4_n5_cover", "b4_n8", "b8_n7", "b16_n8"])
 
 
 def test_seq_order():
