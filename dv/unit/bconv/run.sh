@@ -66,6 +66,11 @@ if [ "$MODE" != quick ]; then
   run b16 l8 2 +tin=40 +tout=30 +xrdy=20 +latmax=900
   run b16 l8n14 6 +latmax=300
   run b16 l8 9 +tin=100 +tout=100 +xrdy=100 +latmax=12
+  # column-pass rates against a fixed 300-cycle memory
+  RATE="+latmin=300 +latmax=300 +tin=100 +tout=100 +xrdy=100"
+  run b16 l1 11 $RATE
+  run b16 l8 11 $RATE
+  run b16 l8n14 11 $RATE
   build b4 -GBUTTERFLIES=4
   run b4 l1 3
   run b4 l8 7 +tin=95 +tout=90
@@ -76,5 +81,6 @@ if [ "$MODE" != quick ]; then
   run b8 l8 5
 fi
 
+grep -h '^RATE' "$BUILD"/run_b16_*_11.log 2>/dev/null
 echo "$TOTAL_PASS passed, $TOTAL_FAIL failed"
 [ "$TOTAL_FAIL" -eq 0 ]

@@ -12,6 +12,7 @@ module tb_bconv;
   localparam MEM_BASE = 'h10_0000;
   localparam MEM_WORDS = 1 << 18;
   localparam TIMEOUT = 2_000_000;
+  localparam LANES = BUTTERFLIES / 4;
 
   typedef struct {
     bit        write;
@@ -145,6 +146,10 @@ module tb_bconv;
   int            x_pct = 50;
   int            lat_min = 10;
   int            lat_max = 400;
+
+  // first and last tile read of the running pass
+  longint        tin_first = -1;
+  longint        tin_last = -1;
 
   // pass window for the address checks
   longint win_in_lo, win_in_hi, win_out_lo, win_out_hi;
@@ -280,6 +285,13 @@ module tb_bconv;
     if (rst_n && pass_done) done_seen++;
   end
 
+  always @(posedge clk) begin
+    if (rst_n && tin_req_valid && tin_req_ready) begin
+      if (tin_first < 0) tin_first = cycle;
+      tin_last = cycle;
+    end
+  end
+
   task automatic compare(input longint base, input int limbs, input int logn, output int bad);
     int words = (1 << logn) / 8;
     bad = 0;
@@ -301,6 +313,17 @@ module tb_bconv;
     end
   endtask
 
+  // The converter takes one input limb of a group per cycle and drains two
+  // outputs per cycle, so its own bound is N/LANES max(n, ceil(n'/2)) cycles.
+  task automatic report_rate(input int kind, input int logn, input int n_in, input int n_out,
+                             input longint total);
+    longint ideal = longint'(1 << logn) / LANES * ((n_in > (n_out + 1) / 2) ? n_in : (n_out + 1) / 2);
+    longint stream = tin_last - tin_first + 1;
+    $display("RATE kind %0d logn %0d n_in %0d n_out %0d lat %0d..%0d: ideal %0d, pass %0d (%0.1f %%), stream %0d (%0.1f %%)",
+             kind, logn, n_in, n_out, lat_min, lat_max, ideal, total, 100.0 * ideal / total,
+             stream, 100.0 * ideal / stream);
+  endtask
+
   task automatic run_pass(input int kind, input int digit, input int dir, input int logn,
                           input longint in_base, input longint out_base, input int n_in,
                           input int n_out, input int abort_at);
@@ -314,6 +337,8 @@ module tb_bconv;
     win_out_hi = out_base + n_out * lb;
     win_words  = (1 << logn) / 256;
     done_seen  = 0;
+    tin_first  = -1;
+    tin_last   = -1;
     in_pass    = 1'b1;
     repeat ($urandom % 8) @(negedge clk);
     @(negedge clk);
@@ -367,6 +392,7 @@ module tb_bconv;
       passed++;
       $display("PASS kind %0d digit %0d n_in %0d n_out %0d in %0d cycles", kind, digit, n_in,
                n_out, cycle - start);
+      report_rate(kind, logn, n_in, n_out, cycle - start);
     end else begin
       failed++;
       $display("FAIL kind %0d digit %0d n_in %0d n_out %0d", kind, digit, n_in, n_out);
@@ -381,6 +407,7 @@ module tb_bconv;
     void'($value$plusargs("tin=%d", tin_pct));
     void'($value$plusargs("tout=%d", tout_pct));
     void'($value$plusargs("xrdy=%d", x_pct));
+    void'($value$plusargs("latmin=%d", lat_min));
     void'($value$plusargs("latmax=%d", lat_max));
     void'($urandom(seed));
     $readmemh({vecdir, "/const.hex"}, cram);
