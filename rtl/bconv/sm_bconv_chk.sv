@@ -35,44 +35,41 @@ module sm_bconv_chk #(
     input [           3:0] tout_req_slot,
     input [  LOGN_MAX-4:0] tout_req_word,
     input [         255:0] tout_req_wdata,
-    input [           3:0] state_reg,
     input                  beat_valid,
     input                  array_valid,
     input [           4:0] array_k,
     input                  v_valid,
-    input [           4:0] nout_reg,
-    input [           5:0] steps_reg,
-    input [           5:0] stored_reg,
-    input [           5:0] feed_tile_reg,
-    input [           5:0] feed_done_reg,
-    input [           5:0] load_tile_reg,
-    input [           2:0] shift_reg,
-    input [           5:0] rd_cnt_reg    [0:1],
-    input [           4:0] wr_cnt_reg    [0:1],
-    input [           1:0] out_free_reg
+    input [           4:0] nout,
+    input [           5:0] steps,
+    input [           2:0] shift
 );
 
-  localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RUN = 4'd8;
-  localparam TAG_BUF = 5;
-  localparam CREDITS = 16;
+  localparam BUF_W = 4;
+  localparam BUFS = 1 << BUF_W;
+  localparam CREDITS = 32;
+  localparam [5:0] TILES = 32;
+
+  wire [BUF_W-1:0] rd_buf = x_rd_done_tag[BUF_W-1:0];
+  wire [BUF_W-1:0] wr_buf = x_wr_done_tag[BUF_W-1:0];
+  wire tin_held = tin_req_valid && !tin_req_ready;
+  wire tout_held = tout_req_valid && !tout_req_ready;
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  // handshakes hold until accepted, unless the pass is aborted
+  // Scratchpad requests hold until granted, also during an abort. A transfer
+  // request on sm_dma may be withdrawn during an abort.
   a_x_hold :
   assert property (x_valid && !x_ready && !abort |=> x_valid && $stable(
       {x_write, x_addr, x_words, x_slot, x_word, x_tag}
   ));
   a_tin_hold :
-  assert property (tin_req_valid && !tin_req_ready && !abort |=> tin_req_valid && $stable(
-      {tin_req_slot, tin_req_word}
-  ));
+  assert property (tin_held |=> tin_req_valid && $stable({tin_req_slot, tin_req_word}));
   a_tout_hold :
-  assert property (tout_req_valid && !tout_req_ready && !abort |=> tout_req_valid && $stable(
+  assert property (tout_held |=> tout_req_valid && $stable(
       {tout_req_slot, tout_req_word, tout_req_wdata}
   ));
 
@@ -85,7 +82,7 @@ module sm_bconv_chk #(
   assert property (
     x_valid |-> (x_write ? (x_slot == 4'd12 || x_slot == 4'd13) : (x_slot == 4'd10 || x_slot == 4'd11)));
   a_x_words :
-  assert property (x_valid |-> x_words == (1 << shift_reg));
+  assert property (x_valid |-> x_words == (1 << shift));
 
   // read data comes back exactly where the reader expects it
   a_rd_align :
@@ -99,26 +96,49 @@ module sm_bconv_chk #(
   a_done_pulse :
   assert property (pass_done |=> !pass_done);
   a_done_run :
-  assert property (pass_done |-> $past(state_reg) == ST_RUN && $past(stored_reg) == 6'd32);
+  assert property (pass_done |-> $past(
+      u_ctl.state_reg
+  ) == ST_RUN && $past(
+      u_tiles.stored_reg
+  ) == TILES);
+  a_abort_no_start :
+  assert property (abort && !tin_req_valid |=> !tin_req_valid);
+  a_abort_no_write :
+  assert property (abort && !tout_req_valid |=> !tout_req_valid);
   a_abort_idle :
-  assert property ($rose(abort) |-> ##[1:8] idle);
+  assert property (abort && !tin_req_valid && !tout_req_valid |-> ##[0:5] idle);
   a_idle_quiet :
   assert property (idle |-> !tin_req_valid && !tout_req_valid && !x_valid && !crd_valid);
   a_x_in_pass :
-  assert property (x_valid |-> state_reg != ST_IDLE);
+  assert property (x_valid |-> !u_ctl.ctl_idle);
 
   // tile bookkeeping
   a_rd_done_count :
-  assert property (x_rd_done && !abort |-> (rd_cnt_reg[x_rd_done_tag[TAG_BUF]] < steps_reg));
+  assert property (x_rd_done && !abort |-> (u_tiles.rd_cnt_reg[rd_buf] < steps) &&
+      ((rd_buf & ~u_tiles.in_mask_reg) == '0));
   a_wr_done_count :
   assert property (
-    x_wr_done && !abort |-> (wr_cnt_reg[x_wr_done_tag[TAG_BUF]] < nout_reg) &&
-      !out_free_reg[x_wr_done_tag[TAG_BUF]]);
+    x_wr_done && !abort |-> (u_tiles.wr_cnt_reg[wr_buf] < nout) && !u_tiles.out_free_reg[wr_buf] &&
+      ((wr_buf & ~u_tiles.out_mask_reg) == '0));
   a_tiles_order :
   assert property (
-    feed_done_reg <= feed_tile_reg && feed_tile_reg <= load_tile_reg && load_tile_reg <= feed_done_reg + 6'd2);
+    u_tiles.feed_done_reg <= u_tiles.feed_tile_reg && u_tiles.feed_tile_reg <= u_tiles.load_tile_reg &&
+      u_tiles.load_tile_reg <= u_tiles.feed_done_reg + u_tiles.in_bufs_reg);
   a_tiles_bound :
-  assert property (stored_reg <= 6'd32 && load_tile_reg <= 6'd32);
+  assert property (u_tiles.stored_reg <= TILES && u_tiles.load_tile_reg <= TILES);
+
+  // a tile buffer lies inside its slot, clear of the next buffer
+  a_x_in_buffer :
+  assert property (
+    x_valid |-> ({1'b0, x_word} + {1'b0, x_words}) <= (x_write ?
+      ((({1'b0, x_word} >> u_tiles.out_stride_reg) + 1) << u_tiles.out_stride_reg) :
+      ((({1'b0, x_word} >> u_tiles.in_stride_reg) + 1) << u_tiles.in_stride_reg)));
+  a_tout_in_buffer :
+  assert property (
+    tout_req_valid |-> (tout_req_word >> u_tiles.out_stride_reg) == (u_wr.out_buf >> 1));
+  a_tin_in_buffer :
+  assert property (
+    tin_req_valid |-> (tin_req_word >> u_tiles.in_stride_reg) == (u_feed.base_reg >> u_tiles.in_stride_reg));
 
   // groups are spaced so that the result chain drains before the next load
   a_chain :
@@ -134,19 +154,27 @@ module sm_bconv_chk #(
 
   // output FIFO entries are reserved before a group starts
   a_wfifo_room :
-  assert property (u_wr.push |-> u_wr.fifo_in_ready);
+  assert property (u_wr.push && !abort |-> u_wr.fifo_in_ready);
   a_credit_bound :
-  assert property (u_feed.credit_reg + u_wr.fifo_count <= CREDITS);
+  assert property (!abort |-> u_feed.credit_reg + u_wr.fifo_count <= CREDITS);
 
   // coverage of the interesting cases
   c_abort_busy :
-  cover property ($rose(abort) && state_reg == ST_RUN);
+  cover property ($rose(abort) && u_ctl.state_reg == ST_RUN);
   c_tin_stall :
   cover property (tin_req_valid && !tin_req_ready);
   c_tout_stall :
   cover property (tout_req_valid && !tout_req_ready);
   c_back_to_back :
   cover property (pass_done ##[1:20] (pass_valid && pass_ready));
+  c_abort_held_request :
+  cover property (abort && (tin_held || tout_held));
+  c_abort_held_tin :
+  cover property ($rose(abort) && tin_held);
+  c_abort_held_tout :
+  cover property ($rose(abort) && tout_held);
+  c_many_buffers :
+  cover property (u_tiles.load_tile_reg == u_tiles.feed_done_reg + 6'd8);
 
 endmodule
 
@@ -155,4 +183,42 @@ bind sm_bconv sm_bconv_chk #(
     .L_MAX      (L_MAX),
     .BUTTERFLIES(BUTTERFLIES),
     .AXI_ADDR_W (AXI_ADDR_W)
-) u_chk (.*);
+) u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .abort         (abort),
+    .pass_valid    (pass_valid),
+    .pass_ready    (pass_ready),
+    .pass_done     (pass_done),
+    .idle          (idle),
+    .crd_valid     (crd_valid),
+    .x_valid       (x_valid),
+    .x_ready       (x_ready),
+    .x_write       (x_write),
+    .x_addr        (x_addr),
+    .x_words       (x_words),
+    .x_slot        (x_slot),
+    .x_word        (x_word),
+    .x_tag         (x_tag),
+    .x_rd_done     (x_rd_done),
+    .x_rd_done_tag (x_rd_done_tag),
+    .x_wr_done     (x_wr_done),
+    .x_wr_done_tag (x_wr_done_tag),
+    .tin_req_valid (tin_req_valid),
+    .tin_req_ready (tin_req_ready),
+    .tin_req_slot  (tin_req_slot),
+    .tin_req_word  (tin_req_word),
+    .tin_rd_valid  (tin_rd_valid),
+    .tout_req_valid(tout_req_valid),
+    .tout_req_ready(tout_req_ready),
+    .tout_req_slot (tout_req_slot),
+    .tout_req_word (tout_req_word),
+    .tout_req_wdata(tout_req_wdata),
+    .beat_valid    (beat_valid),
+    .array_valid   (array_valid),
+    .array_k       (array_k),
+    .v_valid       (v_valid),
+    .nout          (nout),
+    .steps         (steps),
+    .shift         (shift)
+);

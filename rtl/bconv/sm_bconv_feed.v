@@ -2,6 +2,8 @@
 // every group, reads one word of each input limb through scratchpad port 6 and
 // tags the returning data with its step. A group starts only when the output
 // FIFO has room for the words it completes and the result chain has drained.
+// On a flush a read that is waiting for its bank stays up until it is granted,
+// as the port contract asks, and everything else is cleared at once.
 module sm_bconv_feed #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
@@ -30,9 +32,11 @@ module sm_bconv_feed #(
     input [ GROUP_W-1:0] cfg_group_last,
 
     // tile handshake with the pass control
-    input  tile_go,
-    output tile_start,
-    output tile_end,
+    input                 tile_go,
+    input  [         3:0] tile_slot,
+    input  [LOGN_MAX-4:0] tile_base,
+    output                tile_start,
+    output                tile_end,
 
     // output FIFO entries freed
     input credit_ret,
@@ -63,7 +67,8 @@ module sm_bconv_feed #(
   localparam [SLICE_W-1:0] SLICE_LAST = {SLICE_W{1'b1}};
 
   reg in_tile_reg;
-  reg buf_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [WIDX_W-1:0] base_reg;
   reg req_valid_reg;
   reg [STEP_W-1:0] step_reg;
   reg [GROUP_W-1:0] group_reg;
@@ -78,11 +83,12 @@ module sm_bconv_feed #(
   reg [DESC_W-1:0] rd_desc_reg[0:SPAD_RD_LAT-1];
 
   wire accept = req_valid_reg && tin_req_ready;
+  wire clear = flush && (!req_valid_reg || tin_req_ready);
   wire step_last = (step_reg == cfg_steps - 1'b1);
   wire group_end = accept && step_last;
   wire tile_last = (group_reg == cfg_group_last);
   wire [GROUP_W-1:0] group_next = group_reg + 1'b1;
-  wire [WIDX_W-1:0] next_word = {
+  wire [WIDX_W-1:0] next_word = base_reg | {
     {(WIDX_W - GROUP_W + SLICE_W) {1'b0}}, group_next[GROUP_W-1:SLICE_W]
   };
   wire [CREDIT_W-1:0] group_credit = {{(CREDIT_W - M_W) {1'b0}}, cfg_entries};
@@ -103,9 +109,9 @@ module sm_bconv_feed #(
   integer k;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || clear) begin
       in_tile_reg    <= 1'b0;
-      buf_reg        <= 1'b0;
+      slot_reg       <= SLOT_TILE_IN0[SLOT_W-1:0];
       req_valid_reg  <= 1'b0;
       step_reg       <= {STEP_W{1'b0}};
       group_reg      <= {GROUP_W{1'b0}};
@@ -119,9 +125,11 @@ module sm_bconv_feed #(
 
       if (take_tile) begin
         in_tile_reg <= 1'b1;
+        slot_reg    <= tile_slot;
+        base_reg    <= tile_base;
         group_reg   <= {GROUP_W{1'b0}};
         step_reg    <= {STEP_W{1'b0}};
-        word_reg    <= {WIDX_W{1'b0}};
+        word_reg    <= tile_base;
       end
 
       // gap after a group so that the result chain can drain
@@ -138,7 +146,6 @@ module sm_bconv_feed #(
         step_reg <= {STEP_W{1'b0}};
         if (tile_last) begin
           in_tile_reg <= 1'b0;
-          buf_reg     <= !buf_reg;
         end else begin
           group_reg <= group_next;
           word_reg  <= next_word;
@@ -182,7 +189,7 @@ module sm_bconv_feed #(
   assign tile_start = tile_start_reg;
   assign tile_end = tile_end_reg;
   assign tin_req_valid = req_valid_reg;
-  assign tin_req_slot = buf_reg ? SLOT_TILE_IN1[3:0] : SLOT_TILE_IN0[3:0];
+  assign tin_req_slot = slot_reg;
   assign tin_req_word = word_reg;
 
   assign beat_valid = rd_valid_reg[SPAD_RD_LAT-1];

@@ -2,7 +2,8 @@
 // one group of lanes per cycle. Groups that do not end a word are kept per limb
 // until the last slice arrives. Full words then go through a FIFO in pairs and
 // to scratchpad port 7 one at a time. A pulse marks the last word of every
-// output tile.
+// output tile. On a flush the FIFO is emptied, but only once a word that is
+// waiting for its bank has been granted.
 module sm_bconv_wr #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
@@ -15,8 +16,9 @@ module sm_bconv_wr #(
     parameter SLICE_W = 1,
     parameter PES = 17,
     parameter M_W = 5,
-    parameter FIFO_LOG2 = 4,
-    parameter TILE_OUT_W = 11
+    parameter FIFO_LOG2 = 5,
+    parameter TILE_OUT_W = 11,
+    parameter BUF_W = 4
 ) (
     input clk,
     input rst_n,
@@ -27,6 +29,8 @@ module sm_bconv_wr #(
     input [           2:0] cfg_shift,
     input [  LOGN_MAX-9:0] cfg_tile_words_last,
     input [TILE_OUT_W-1:0] cfg_tile_out_last,
+    input [     BUF_W-1:0] cfg_out_mask,
+    input [           3:0] cfg_out_stride,
 
     // residues of outputs 2k and 2k + 1
     input                in_valid,
@@ -57,14 +61,14 @@ module sm_bconv_wr #(
   localparam ASM_W = WORD_W - SLICE_BITS;
   localparam TW_W = LOGN_MAX - 8;
   localparam K_W = M_W - 1;
-  localparam FIFO_W = 2 + TW_W + K_W + 2 * WORD_W;
+  localparam FIFO_W = BUF_W + 1 + TW_W + K_W + 2 * WORD_W;
   localparam [SLICE_W-1:0] SLICE_LAST = {SLICE_W{1'b1}};
   localparam PIDX_W = $clog2(PES);
 
-  reg  [     ASM_W-1:0] asm_reg                                      [0:PES-1];
+  reg  [     ASM_W-1:0] asm_reg                                              [0:PES-1];
   reg  [   SLICE_W-1:0] slice_reg;
   reg  [      TW_W-1:0] tword_reg;
-  reg                   buf_reg;
+  reg  [     BUF_W-1:0] buf_reg;
   reg                   half_reg;
   reg  [TILE_OUT_W-1:0] written_reg;
   reg                   tile_done_reg;
@@ -82,7 +86,8 @@ module sm_bconv_wr #(
   wire [    PIDX_W-1:0] idx_odd = m_odd[PIDX_W-1:0];
   wire [    WORD_W-1:0] data_even = {in_res0, asm_reg[idx_even]};
   wire [    WORD_W-1:0] data_odd = {in_res1, asm_reg[idx_odd]};
-  wire                  fifo_rst_n = rst_n && !flush;
+  wire                  clear = flush && (!tout_req_valid || tout_req_ready);
+  wire                  fifo_rst_n = rst_n && !clear;
   wire                  out_valid;
   wire                  out_ready;
   // FIFO status is looked at by the checker only
@@ -91,7 +96,8 @@ module sm_bconv_wr #(
   wire [   FIFO_LOG2:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [    FIFO_W-1:0] out_entry;
-  wire                  out_buf;
+  wire [     BUF_W-1:0] out_buf;
+  wire [    WIDX_W-1:0] out_base;
   wire                  out_odd;
   wire [      TW_W-1:0] out_tword;
   wire [       K_W-1:0] out_k;
@@ -114,13 +120,13 @@ module sm_bconv_wr #(
     if (!rst_n || flush) begin
       slice_reg <= {SLICE_W{1'b0}};
       tword_reg <= {TW_W{1'b0}};
-      buf_reg   <= 1'b0;
+      buf_reg   <= {BUF_W{1'b0}};
     end else if (group_end) begin
       slice_reg <= slice_reg + 1'b1;
       if (word_end) begin
         if (tword_reg == cfg_tile_words_last) begin
           tword_reg <= {TW_W{1'b0}};
-          buf_reg   <= !buf_reg;
+          buf_reg   <= (buf_reg + 1'b1) & cfg_out_mask;
         end else begin
           tword_reg <= tword_reg + 1'b1;
         end
@@ -147,11 +153,12 @@ module sm_bconv_wr #(
   assign {out_buf, out_odd, out_tword, out_k} = out_entry[2*WORD_W+:FIFO_W-2*WORD_W];
   assign out_m = {out_k, half_reg};
   assign out_limb_word = {{(WIDX_W - M_W) {1'b0}}, out_m} << cfg_shift;
+  assign out_base = {{(WIDX_W - BUF_W + 1) {1'b0}}, out_buf[BUF_W-1:1]} << cfg_out_stride;
   assign accept = out_valid && tout_req_ready;
   assign out_ready = tout_req_ready && (half_reg || !out_odd);
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || clear) begin
       half_reg <= 1'b0;
     end else if (accept) begin
       half_reg <= !half_reg && out_odd;
@@ -177,8 +184,8 @@ module sm_bconv_wr #(
   end
 
   assign tout_req_valid = out_valid;
-  assign tout_req_slot  = (out_valid && out_buf) ? SLOT_TILE_OUT1[3:0] : SLOT_TILE_OUT0[3:0];
-  assign tout_req_word  = out_limb_word | {{(WIDX_W - TW_W) {1'b0}}, out_tword};
+  assign tout_req_slot  = (out_valid && out_buf[0]) ? SLOT_TILE_OUT1[3:0] : SLOT_TILE_OUT0[3:0];
+  assign tout_req_word  = out_base | out_limb_word | {{(WIDX_W - TW_W) {1'b0}}, out_tword};
   assign tout_req_wdata = half_reg ? out_entry[WORD_W+:WORD_W] : out_entry[WORD_W-1:0];
   assign pop            = out_valid && out_ready;
   assign tile_done      = tile_done_reg;

@@ -195,22 +195,22 @@ class Scenario:
                     value |= limb[8 * w + c] << (32 * c)
                 self.exp[(addr + i * LB) // WORD_BYTES + w] = value
 
-    def add_pass(self, kind, digit, dirbase, inputs, outputs, abort=0):
+    def add_pass(self, kind, digit, dirbase, inputs, outputs, abort=0, mode=0):
         in_addr = self.alloc(len(inputs))
         out_addr = self.alloc(len(outputs))
         self.put_limbs(in_addr, inputs)
         self.expect_limbs(out_addr, outputs)
         self.passes.append((kind, digit, dirbase, LOGN, in_addr, out_addr,
-                            len(inputs), len(outputs), abort))
+                            len(inputs), len(outputs), abort, mode))
         return in_addr, out_addr
 
-    def repeat_pass(self, index, abort=0):
-        kind, digit, dirbase, logn, in_addr, out_addr, n_in, n_out, _ = self.passes[index]
+    def repeat_pass(self, index, abort=0, mode=0):
+        kind, digit, dirbase, logn, in_addr, out_addr, n_in, n_out, _, _ = self.passes[index]
         new_out = self.alloc(n_out)
         for i in range(n_out * LB // WORD_BYTES):
             self.mem[new_out // WORD_BYTES + i] = self.mem[out_addr // WORD_BYTES + i]
             self.exp[new_out // WORD_BYTES + i] = self.exp[out_addr // WORD_BYTES + i]
-        self.passes.append((kind, digit, dirbase, logn, in_addr, new_out, n_in, n_out, abort))
+        self.passes.append((kind, digit, dirbase, logn, in_addr, new_out, n_in, n_out, abort, mode))
 
     def write(self, outdir):
         os.makedirs(outdir, exist_ok=True)
@@ -446,9 +446,10 @@ def build(name, l, k, dnum, rng, aborts, logn=12, short=False, extra_dnums=()):
     sc.notes.append(f"PCONV: {near_zero} coefficients near zero took y + P")
     sc.add_pass(KIND_PCONV, 0, dirs[2], acc, outs)
 
-    # an aborted pass, then the same pass again
-    for cycles in aborts:
-        sc.repeat_pass(lift_pass, abort=cycles)
+    # an aborted pass, then the same pass again; mode 1 and 2 abort while a
+    # tile read or a tile write is held against a busy bank
+    for cycles, mode in aborts:
+        sc.repeat_pass(lift_pass, abort=cycles, mode=mode)
         sc.repeat_pass(lift_pass)
     return sc
 
@@ -460,8 +461,9 @@ def main():
     ap.add_argument("--large", action="store_true", help="also N = 2^14 at l = 8")
     args = ap.parse_args()
     rng = random.Random(args.seed)
-    build("l8", 8, 10, 3, rng, [3000], extra_dnums=(1, 8)).write(os.path.join(args.outdir, "l8"))
-    build("l1", 1, 3, 1, rng, [700]).write(os.path.join(args.outdir, "l1"))
+    build("l8", 8, 10, 3, rng, [(3000, 0), (2500, 1), (4000, 2)],
+          extra_dnums=(1, 8)).write(os.path.join(args.outdir, "l8"))
+    build("l1", 1, 3, 1, rng, [(700, 0), (900, 1), (1200, 2)]).write(os.path.join(args.outdir, "l1"))
     if args.large:
         build("l8n14", 8, 10, 2, rng, [], logn=14, short=True).write(
             os.path.join(args.outdir, "l8n14"))

@@ -81,6 +81,6 @@ if [ "$MODE" != quick ]; then
   run b8 l8 5
 fi
 
-grep -h '^RATE' "$BUILD"/run_b16_*_11.log 2>/dev/null
+[ "$MODE" != quick ] && grep -h "^RATE" "$BUILD"/run_b16_*_11.log
 echo "$TOTAL_PASS passed, $TOTAL_FAIL failed"
 [ "$TOTAL_FAIL" -eq 0 ]

@@ -13,6 +13,7 @@ module tb_bconv;
   localparam MEM_WORDS = 1 << 18;
   localparam TIMEOUT = 2_000_000;
   localparam LANES = BUTTERFLIES / 4;
+  localparam BANK_BUSY = 6;
 
   typedef struct {
     bit        write;
@@ -65,13 +66,13 @@ module tb_bconv;
   logic                  x_wr_done = 1'b0;
   logic [           7:0] x_wr_done_tag = '0;
   logic                  tin_req_valid;
-  logic                  tin_req_ready = 1'b0;
+  logic                  tin_req_ready;
   logic [           3:0] tin_req_slot;
   logic [  LOGN_MAX-4:0] tin_req_word;
   logic                  tin_rd_valid;
   logic [         255:0] tin_rd_data;
   logic                  tout_req_valid;
-  logic                  tout_req_ready = 1'b0;
+  logic                  tout_req_ready;
   logic [           3:0] tout_req_slot;
   logic [  LOGN_MAX-4:0] tout_req_word;
   logic [         255:0] tout_req_wdata;
@@ -178,11 +179,50 @@ module tb_bconv;
     tbl_half_p <= ptab[3*tbl_entry+2];
   end
 
-  // random ready, decided away from the clock edge
+  // random ready, decided away from the clock edge; a busy bank grants nothing
+  logic tin_rand = 1'b0;
+  logic tout_rand = 1'b0;
+  bit   tin_busy = 1'b0;
+  bit   tout_busy = 1'b0;
   always @(negedge clk) begin
-    tin_req_ready  <= ($urandom % 100) < tin_pct;
-    tout_req_ready <= ($urandom % 100) < tout_pct;
-    x_ready        <= ($urandom % 100) < x_pct;
+    tin_rand  <= ($urandom % 100) < tin_pct;
+    tout_rand <= ($urandom % 100) < tout_pct;
+    x_ready   <= ($urandom % 100) < x_pct;
+  end
+  assign tin_req_ready  = tin_rand && !tin_busy;
+  assign tout_req_ready = tout_rand && !tout_busy;
+
+  // A request that is not granted must be offered again unchanged, during an
+  // abort as well.
+  bit           tin_held = 1'b0;
+  bit           tout_held = 1'b0;
+  logic [  3:0] tin_held_slot;
+  logic [ 10:0] tin_held_word;
+  logic [  3:0] tout_held_slot;
+  logic [ 10:0] tout_held_word;
+  logic [255:0] tout_held_data;
+  int           abort_held = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tin_held  <= 1'b0;
+      tout_held <= 1'b0;
+    end else begin
+      if (tin_held && !(tin_req_valid && tin_req_slot == tin_held_slot &&
+                        11'(tin_req_word) == tin_held_word))
+        fail("tile read withdrawn or changed before its grant");
+      if (tout_held && !(tout_req_valid && tout_req_slot == tout_held_slot &&
+                         11'(tout_req_word) == tout_held_word && tout_req_wdata == tout_held_data))
+        fail("tile write withdrawn or changed before its grant");
+      if (abort && ((tin_req_valid && !tin_req_ready) || (tout_req_valid && !tout_req_ready)))
+        abort_held++;
+      tin_held       <= tin_req_valid && !tin_req_ready;
+      tin_held_slot  <= tin_req_slot;
+      tin_held_word  <= 11'(tin_req_word);
+      tout_held      <= tout_req_valid && !tout_req_ready;
+      tout_held_slot <= tout_req_slot;
+      tout_held_word <= 11'(tout_req_word);
+      tout_held_data <= tout_req_wdata;
+    end
   end
 
   // Scratchpad ports and DMA transfers share one process so that reads in a
@@ -326,7 +366,7 @@ module tb_bconv;
 
   task automatic run_pass(input int kind, input int digit, input int dir, input int logn,
                           input longint in_base, input longint out_base, input int n_in,
-                          input int n_out, input int abort_at);
+                          input int n_out, input int abort_at, input int abort_mode);
     longint start;
     int     bad;
     int     err0 = errors;
@@ -356,8 +396,24 @@ module tb_bconv;
     start = cycle;
     if (abort_at > 0) begin
       repeat (abort_at) @(negedge clk);
-      abort <= 1'b1;
-      @(negedge clk);
+      abort_held = 0;
+      if (abort_mode != 0) begin
+        // make the bank busy, wait for a request to be held against it, abort
+        if (abort_mode == 1) tin_busy = 1'b1;
+        else tout_busy = 1'b1;
+        while (!(abort_mode == 1 ? tin_req_valid : tout_req_valid) && cycle - start < TIMEOUT)
+          @(negedge clk);
+        abort <= 1'b1;
+        repeat (BANK_BUSY) begin
+          @(negedge clk);
+          if (idle) fail("idle while a request waits for its bank");
+        end
+        tin_busy  = 1'b0;
+        tout_busy = 1'b0;
+      end else begin
+        abort <= 1'b1;
+        @(negedge clk);
+      end
       while (!(idle && !dma_busy) && cycle - start < TIMEOUT) begin
         if (pass_ready) fail("pass_ready during abort");
         @(negedge clk);
@@ -369,11 +425,13 @@ module tb_bconv;
       abort <= 1'b0;
       @(negedge clk);
       if (done_seen != 0) fail("pass_done of an aborted pass");
+      if (abort_mode != 0 && abort_held < BANK_BUSY)
+        fail($sformatf("abort met a held request in %0d cycles only", abort_held));
       in_pass = 1'b0;
       if (errors == err0 && cycle - start < TIMEOUT) begin
         passed++;
-        $display("PASS abort kind %0d after %0d cycles, idle at %0d", kind, abort_at,
-                 cycle - start);
+        $display("PASS abort kind %0d mode %0d after %0d cycles, %0d held, idle at %0d", kind,
+                 abort_mode, abort_at, abort_held, cycle - start);
       end else begin
         failed++;
         $display("FAIL abort kind %0d", kind);
@@ -400,7 +458,7 @@ module tb_bconv;
   endtask
 
   initial begin
-    int fd, kind, digit, dir, logn, n_in, n_out, abort_at, code;
+    int fd, kind, digit, dir, logn, n_in, n_out, abort_at, abort_mode, code;
     longint in_base, out_base;
     if (!$value$plusargs("vec=%s", vecdir)) vecdir = "vec";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -425,7 +483,7 @@ module tb_bconv;
     )) begin
       code = $fscanf(
         fd,
-        "%h %h %h %h %h %h %h %h %h\n",
+        "%h %h %h %h %h %h %h %h %h %h\n",
         kind,
         digit,
         dir,
@@ -434,10 +492,11 @@ module tb_bconv;
         out_base,
         n_in,
         n_out,
-        abort_at
+        abort_at,
+        abort_mode
       );
-      if (code != 9) break;
-      run_pass(kind, digit, dir, logn, in_base, out_base, n_in, n_out, abort_at);
+      if (code != 10) break;
+      run_pass(kind, digit, dir, logn, in_base, out_base, n_in, n_out, abort_at, abort_mode);
     end
     $fclose(fd);
     if (errors != 0 && failed == 0) failed++;
