@@ -270,10 +270,10 @@ module sm_bconv_in #(
 
       // only the part of y F0 above bit 32 enters the term
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [63:0] prod0 = {32'd0, y_reg[lane*32+:32]} * {32'd0, y_f0};
+      wire [63:0] prod0 = y_reg[lane*32+:32] * y_f0;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [63:0] prod1 = {32'd0, f1_y_reg[lane*32+:32]} * {32'd0, f1_f1};
-      wire [63:0] prod2 = {32'd0, f2_y_reg[lane*32+:32]} * {32'd0, f2_f2};
+      wire [63:0] prod1 = f1_y_reg[lane*32+:32] * f1_f1;
+      wire [63:0] prod2 = f2_y_reg[lane*32+:32] * f2_f2;
       wire [63:0] sum01 = {32'd0, f2_high_reg[lane*32+:32]} + f2_prod_reg[lane*64+:64];
       wire [31:0] prod0_high = prod0[63:32];
       wire [63:0] term_high = {32'd0, f3_sum_reg[lane*64+32+:32]} + f3_prod_reg[lane*64+:64];

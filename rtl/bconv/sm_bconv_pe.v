@@ -94,10 +94,8 @@ module sm_bconv_pe #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [      31:0] y = s1_y_reg[lane*32+:32];
-      // both factors are below 2^31, so the product has 62 bits
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [      63:0] prod_full = {32'd0, y} * {32'd0, s1_const_reg};
-      /* verilator lint_on UNUSEDSIGNAL */
+      // both factors are residues below 2^31, so the product has 62 bits
+      wire [PROD_W-1:0] product = y * s1_const_reg;
       wire [PROD_W-1:0] lo = acc_lo_reg[lane*PROD_W+:PROD_W];
       wire [ CNT_W-1:0] cnt = acc_cnt_reg[lane*CNT_W+:CNT_W];
       wire [ CNT_W-1:0] cnt_total = cnt + {{(CNT_W - 1) {1'b0}}, acc_carry_reg[lane]};
@@ -107,7 +105,7 @@ module sm_bconv_pe #(
 
       // multiply
       always @(posedge clk) begin
-        s2_prod_reg[lane*PROD_W+:PROD_W] <= prod_full[PROD_W-1:0];
+        s2_prod_reg[lane*PROD_W+:PROD_W] <= product;
       end
 
       // accumulate, the carry out of bit 62 joins the count one cycle later

@@ -36,7 +36,7 @@ module sm_scale_red #(
   localparam TOP_W = CNT_W + 32;
   localparam R_W = 34;
   localparam D_W = 30;
-  localparam MID_W = 61;
+  localparam MID_W = HALF_W + D_W;
 
   // S1: fold products and correction
   reg                    s1_valid_reg;
@@ -99,11 +99,9 @@ module sm_scale_red #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [ACC_W-1:0] acc = in_acc[lane*ACC_W+:ACC_W];
       wire [V_W-1:0] v = in_v[lane*V_W+:V_W];
-      wire [MID_W-1:0] mid = {{(MID_W - HALF_W) {1'b0}}, acc[61:31]} *
-                             {{(MID_W - D_W) {1'b0}}, in_d};
-      wire [TOP_W-1:0] top = {32'd0, acc[ACC_W-1:62]} * {{CNT_W{1'b0}}, in_e};
-      wire [CORR_W-1:0] corr_mul = {{(CORR_W - V_SMALL_W) {1'b0}}, v[V_SMALL_W-1:0]} *
-                                   {{(CORR_W - 32) {1'b0}}, in_y_minus_c};
+      wire [MID_W-1:0] mid = acc[61:31] * in_d;
+      wire [TOP_W-1:0] top = acc[ACC_W-1:62] * in_e;
+      wire [CORR_W-1:0] corr_mul = v[V_SMALL_W-1:0] * in_y_minus_c;
       wire [CORR_W-1:0] corr = cfg_raw ? {1'b0, v} : corr_mul;
 
       wire [FOLD_W-1:0] fold = s1_mid_reg[lane*FOLD_W+:FOLD_W] +
@@ -113,9 +111,9 @@ module sm_scale_red #(
 
       // the quotient estimate is the upper half of the product
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [63:0] qhat_full = {32'd0, s2_x_reg[lane*FOLD_W+30+:32]} * {32'd0, s2_mu_reg};
+      wire [63:0] qhat_full = s2_x_reg[lane*FOLD_W+30+:32] * s2_mu_reg;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [R_W-1:0] qp = {2'b00, s3_qhat_reg[lane*32+:32]} * {2'b00, s3_p_reg};
+      wire [R_W-1:0] qp = s3_qhat_reg[lane*32+:32] * s3_p_reg;
 
       wire [R_W-1:0] p1 = {{(R_W - 32) {1'b0}}, s4_p_reg};
       wire [R_W-1:0] p2 = {p1[R_W-2:0], 1'b0};
