@@ -99,12 +99,13 @@ module sm_bconv_feed #(
   wire credit_now = !need_now || (credit_reg >= group_credit);
   wire credit_next = !need_next || (credit_reg >= group_credit);
 
-  wire chain_next = !tile_last && (cfg_gap == {STEP_W{1'b0}}) && credit_next;
+  wire tile_free = !in_tile_reg || (group_end && tile_last);
+  wire take_tile = run && tile_free && tile_go && !tile_start_reg;
+  wire chain_next = (!tile_last || take_tile) && (cfg_gap == {STEP_W{1'b0}}) && credit_next;
   wire                 start_now = in_tile_reg && !req_valid_reg &&
                                    (gap_reg <= {{(STEP_W-1){1'b0}}, 1'b1}) && credit_now;
   wire start_group = (group_end && chain_next) || start_now;
   wire start_need = group_end ? need_next : need_now;
-  wire take_tile = run && !in_tile_reg && tile_go && !tile_start_reg;
 
   integer k;
 
@@ -123,14 +124,6 @@ module sm_bconv_feed #(
       tile_start_reg <= take_tile;
       tile_end_reg   <= group_end && tile_last;
 
-      if (take_tile) begin
-        in_tile_reg <= 1'b1;
-        slot_reg    <= tile_slot;
-        base_reg    <= tile_base;
-        group_reg   <= {GROUP_W{1'b0}};
-        step_reg    <= {STEP_W{1'b0}};
-        word_reg    <= tile_base;
-      end
 
       // gap after a group so that the result chain can drain
       if (group_end) begin
@@ -150,6 +143,16 @@ module sm_bconv_feed #(
           group_reg <= group_next;
           word_reg  <= next_word;
         end
+      end
+
+      // the next tile may follow the last group of a tile at once
+      if (take_tile) begin
+        in_tile_reg <= 1'b1;
+        slot_reg    <= tile_slot;
+        base_reg    <= tile_base;
+        group_reg   <= {GROUP_W{1'b0}};
+        step_reg    <= {STEP_W{1'b0}};
+        word_reg    <= tile_base;
       end
 
       if (start_group) begin
