@@ -92,9 +92,9 @@ module sm_bconv #(
   localparam SHIFT_W = 3;
   localparam BUF_W = 4;
 
-  // The output FIFO holds word pairs. Its credits cover the loop from a group
-  // start through the feed, the elements and sm_scale back to the FIFO pop,
-  // so that two outputs per cycle can leave the chain without a stall.
+  // The output FIFO holds word pairs. Its credits must cover the loop from a
+  // group start through the feed, the elements and sm_scale to the FIFO pop,
+  // about 40 cycles, or port 7 idles on passes that need it every cycle.
   localparam WFIFO_LOG2 = 5;
   localparam CREDITS = 1 << WFIFO_LOG2;
   localparam CREDIT_W = WFIFO_LOG2 + 1;

@@ -124,7 +124,6 @@ module sm_bconv_feed #(
       tile_start_reg <= take_tile;
       tile_end_reg   <= group_end && tile_last;
 
-
       // gap after a group so that the result chain can drain
       if (group_end) begin
         gap_reg <= chain_next ? {STEP_W{1'b0}} : cfg_gap;
