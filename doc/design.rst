@@ -58,9 +58,9 @@ sm_ntt      ``sm_ntt_seed``, ``sm_ntt_geom``, ``sm_ntt_addr``,
             ``sm_ntt_twiddle``, ``sm_ntt_datapath`` with 16
             ``sm_ntt_butterfly``
 sm_mac      four ``sm_mac_port`` and ``sm_mac_core``
-sm_bconv    ``sm_bconv_feed``, ``sm_bconv_in``, ``sm_bconv_array`` with 17
-            ``sm_bconv_pe``, ``sm_scale`` with two ``sm_scale_red``,
-            ``sm_bconv_wr``
+sm_bconv    ``sm_bconv_ctl``, ``sm_bconv_tiles``, ``sm_bconv_feed``,
+            ``sm_bconv_in``, ``sm_bconv_array`` with 17 ``sm_bconv_pe``,
+            ``sm_scale`` with two ``sm_scale_red``, ``sm_bconv_wr``
 =========== =================================================================
 
 Arithmetic
@@ -381,8 +381,8 @@ DMA transfers
 A transfer moves ``words`` 256-bit words between memory at ``addr`` and a slot
 starting at word ``word``. Port 0 belongs to sm_seq (LOAD, STORE) and port 1 to
 sm_bconv (tiles). The tag is returned unchanged with the completion. sm_seq
-tags a transfer with its direction and slot, and sm_bconv with its buffer and
-limb. A port accepts transfers back to back and they may complete
+tags a transfer with its direction and slot, and sm_bconv with its tile
+buffer. A port accepts transfers back to back and they may complete
 in any order, identified by their tag. A read transfer completes
 (``x_rd_done``) once the last of its words has been accepted by the scratchpad,
 not when its last beat arrives, because a beat can wait for its bank. A write
@@ -415,10 +415,10 @@ Input limb j is at ``in_base + j LB`` and output limb m at ``out_base + m LB``.
 For SCALE_A the diagonal input of output m is at ``in_base + (n + m) LB``.
 
 The pass streams 32 tiles. Tile T of a limb is the ``N/256`` words starting at
-word ``T N/256``, which is one 16-beat burst at N = 2^12. The input tiles of all
-input limbs go into one of slots 10 and 11, limb j at word ``j N/256``, while
-the other one is being converted. The output tiles go through slots 12 and 13 in
-the same way.
+word ``T N/256``, which is one 16-beat burst at N = 2^12. Input tiles are
+loaded into buffers in slots 10 and 11 and output tiles are stored from buffers
+in slots 12 and 13, as described under Tile buffers in the base converter
+section.
 
 sm_seq and sm_cmd
 ~~~~~~~~~~~~~~~~~
@@ -683,8 +683,9 @@ the reads in flight return. Then the queues and the core are reset together and
 Base converter (sm_bconv and sm_scale)
 --------------------------------------
 
-sm_bconv runs one column pass at a time. It reads its constants, then streams
-32 tiles through a pipeline of five parts: ``sm_bconv_feed`` reads tile words
+sm_bconv runs one column pass at a time. ``sm_bconv_ctl`` reads the constants
+of the pass, ``sm_bconv_tiles`` moves the tiles between memory and the tile
+slots, and the tiles are converted by a pipeline of five parts: ``sm_bconv_feed`` reads tile words
 on port 6, ``sm_bconv_in`` multiplies by ``pre_j`` and forms the estimate,
 ``sm_bconv_array`` multiplies and accumulates in one processing element per
 output prime, ``sm_scale`` applies the correction and reduces, and
@@ -694,6 +695,8 @@ limb enter per cycle.
 
 Pass set-up
 ~~~~~~~~~~~
+
+``sm_bconv_ctl`` steps through the states below for every pass.
 
 ================= ==============================================================
 State             Action
@@ -714,18 +717,42 @@ Tile loads start in ``ST_TBL``, so the first tiles arrive while the constants
 load. A block of n inputs and n' outputs takes ``16 + 4n + n'(n + 1)`` reads at
 one per cycle.
 
-Tiles and double buffering
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Tile buffers
+~~~~~~~~~~~~
 
-Tile T uses input slot ``10 + T % 2`` and output slot ``12 + T % 2``. sm_bconv
-issues one transfer per tile and limb on DMA port 1, stores before loads, and
-loads at most two tiles ahead of the last tile fully read by the feed. It
-counts read completions per input buffer and write completions per output
-buffer, by the buffer bit of the tag. Tile T is converted once all its input
-limbs have arrived and its output buffer is free, which means every store of
-tile T - 2 has its write response. When the writer has put the last word of a
-tile into the scratchpad, the stores of its n' limbs are queued. The pass is
-done after the stores of all 32 tiles have completed.
+A tile buffer holds one tile of every limb that a pass loads (the steps) or
+stores (n'), limb j at word ``j N/256`` of the buffer. Its size is rounded up
+to a power of two, ``2^s`` words with ``s = ceil(log2 limbs) + log2 N - 8``.
+Buffer b lies in slot ``10 + b % 2`` (input) or ``12 + b % 2`` (output),
+starting at word ``(b / 2) 2^s``. A slot holds ``N_max/8`` words, so a
+direction gets ``2^(log2 N_max - 2 - s)`` buffers, at least two and at most 16.
+Tile T uses buffer ``T mod count``. At the default build, for example:
+
+================================ ===== ===== ============= ==============
+Pass                             Steps n'    Input buffers Output buffers
+================================ ===== ===== ============= ==============
+LIFT, N = 2^14, l = 8            8     10    8             4
+SCALE_A, N = 2^14, l = 8, k = 10 18    10    2             4
+MODUP, N = 2^14, digit of 4      4     12    16            4
+LIFT, N = 2^12, l = 8            8     10    16            16
+PCONV, N = 2^12, l = 1           1     1     16            16
+================================ ===== ===== ============= ==============
+
+``sm_bconv_tiles`` issues one transfer per tile and limb on DMA port 1, stores
+before loads, and loads up to one buffer count ahead of the last tile fully read
+by the feed. It counts read completions per input buffer and write completions
+per output buffer, by the buffer index in the tag. Tile T is converted once all
+its input limbs have arrived and its output buffer is free, which means every
+store of tile ``T - count`` has its write response. When the writer has put the
+last word of a tile into the scratchpad, the stores of its n' limbs are queued.
+The pass is done after the stores of all 32 tiles have completed.
+
+The buffer count has to cover the memory latency. With one input limb at
+N = 2^12 a tile is converted in 32 cycles, while its load takes over 300 cycles
+against a 300-cycle memory, so about ten tiles must be in flight. An output
+buffer is held for the conversion, the pipeline and the write responses, about
+400 cycles. With only two buffers per direction such passes ran at 19 to 57 %
+of their ideal rate.
 
 Feed and input stage
 ~~~~~~~~~~~~~~~~~~~~
@@ -764,17 +791,75 @@ sm_scale takes each pair with the estimate of its group, fetches the
 constants of both outputs (one cycle), and runs two ``sm_scale_red`` reducers
 of five stages. ``sm_bconv_wr`` keeps the slices that do not end a word per
 output, pushes completed words of outputs 2k and 2k + 1 together into a
-16-entry FIFO, and writes them one at a time to word ``(m N/256) + w`` of the
-output tile slot. The feed only starts a group that completes words when the
-FIFO has ``ceil(n'/2)`` free entries.
+32-entry FIFO, and writes them one at a time to word ``(m N/256) + w`` of the
+output tile buffer. The feed only starts a group that completes words when the
+FIFO has ``ceil(n'/2)`` free entries. These credits must cover the loop from a
+group start through the pipeline to the FIFO pop, about 40 cycles, during which
+a pass with ``ceil(n'/2)`` equal to the steps (MODUP with a digit of 4 at
+l = 8) keeps port 7 busy every cycle. With 16 entries that pass ran at 77 % of
+its ideal rate.
 
 A conversion therefore takes about ``N/4 max(steps, ceil(n'/2))`` cycles at
 four lanes, for example 32,768 cycles for the LIFT of one polynomial at
 N = 2^14 and l = 8.
 
-On ``abort`` every stage is cleared at once, the tile request and the writer
-FIFO are dropped, and ``idle`` rises when the reads in flight on port 6 have
-returned.
+Column-pass rates
+~~~~~~~~~~~~~~~~~
+
+The sm_bconv unit bench prints the rate of every pass it runs, the ideal time
+``N/4 max(steps, ceil(n'/2))`` divided by the measured time. The figures below
+come from its runs with seed 11 (``make test-unit``), with a fixed 300-cycle
+memory and scratchpad and DMA ports that are always ready. The streaming rate
+counts the cycles from the first to the last tile read, and the pass rate the
+whole pass from ``pass_ready`` to ``pass_done``. The first column was measured
+on the design with two tile buffers per direction and a 16-entry output FIFO,
+with the same bench.
+
+======================== ======= ========== ========== ==========
+Pass (n to n')           Ideal   Stream     Stream     Pass
+                         cycles  before     now        now
+======================== ======= ========== ========== ==========
+N = 2^14, l = 8, k = 10, dnum = 2
+-----------------------------------------------------------------
+LIFT (8 to 10)           32,768  99.8 %     100.0 %    97.9 %
+SCALE_A (18 to 10)       73,728  99.9 %     100.0 %    99.1 %
+SCALE_B (10 to 8)        40,960  99.8 %     100.0 %    98.4 %
+MODUP (4 to 12)          24,576  77.4 %     100.0 %    97.3 %
+PCONV (4 to 8)           16,384  91.4 %     100.0 %    96.0 %
+N = 2^12, l = 8, k = 10, dnum = 3
+-----------------------------------------------------------------
+LIFT (8 to 10)            8,192  85.2 %     100.0 %    92.3 %
+SCALE_A (18 to 10)       18,432  99.7 %     100.0 %    96.4 %
+SCALE_B (10 to 8)        10,240  96.3 %     100.0 %    93.7 %
+MODUP (3 to 11)           6,144  66.5 %     100.0 %    90.0 %
+PCONV (3 to 8)            4,096  54.9 %     100.0 %    85.9 %
+N = 2^12, l = 1, k = 3
+-----------------------------------------------------------------
+LIFT (1 to 3)             2,048  33.7 %     100.0 %    75.6 %
+SCALE_A (4 to 3)          4,096  56.9 %     100.0 %    86.0 %
+SCALE_B (3 to 1)          3,072  46.7 %     100.0 %    82.3 %
+MODUP (1 to 2)            1,024  18.6 %     100.0 %    60.8 %
+PCONV (1 to 1)            1,024  18.6 %     100.0 %    60.9 %
+======================== ======= ========== ========== ==========
+
+Every pass now streams at its ideal rate. The whole pass is 660 to 700 cycles
+longer, because a pass first loads its constants (``16 + 4n + n'(n + 1)``
+reads), its first tile arrives one memory latency after the load is issued, and
+it is done only when the stores of its last tile have their write responses.
+This fixed cost weighs on short passes (PCONV at l = 1 and N = 2^12 runs at
+61 %) and is 1 to 4 % at N = 2^14. Removing it would need the next pass to load
+its constants and first tiles while the previous one drains, which sm_bconv
+does not do. Note that the bench models the memory latency but not the
+bandwidth of the AXI port, and that at the top level port 7 can lose cycles to
+bank conflicts.
+
+On ``abort`` the pass control, the tile transfers and every pipeline stage are
+cleared at once, and a transfer request on DMA port 1 is withdrawn, which
+sm_dma allows during an abort. A tile read or write that is waiting for its
+bank stays up unchanged until it is granted, because a scratchpad client must
+hold its request. The feed and the writer FIFO are cleared in the cycle of that
+grant. ``idle`` rises when no scratchpad request is up and the reads in flight
+on port 6 have returned, at most five cycles after the last grant.
 
 DMA (sm_dma)
 ------------

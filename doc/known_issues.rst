@@ -13,15 +13,6 @@ Design
   32 identical modular multiply-accumulate lanes. TENSOR needs three products
   per word and its four scratchpad ports hold it to one word every two cycles,
   so a fourth group would stay idle.
-- During an abort, sm_bconv withdraws a scratchpad request that has not been
-  granted, although the port contract asks a client to hold its request. The
-  arbiter keeps no state for a pending request, so nothing is lost, but the
-  scratchpad checker's hold assertion can fire if an abort meets a held request
-  of sm_bconv.
-- MODUP and PCONV column passes run at 76 to 89 % of their ideal rate, because
-  the converter's output FIFO of 16 entries fills. LIFT runs 20 % slow at
-  N = 2^12 with a 300-cycle memory because only two input tiles are buffered.
-  Both are measured by the sm_bconv unit bench.
 
 Targets not yet measured
 ------------------------

@@ -71,7 +71,8 @@ Unit benches
 
 ``dv/unit`` holds benches for the units that are hardest to reach from the top:
 sm_ntt (every transform size and butterfly count against the model's transform),
-sm_bconv with sm_scale (every conversion and the scaling at the corners), sm_dma
+sm_bconv with sm_scale (every conversion and the scaling at the corners, and
+aborts while a tile read or write waits for a busy bank), sm_dma
 (random transfers against a reordering memory with errors and aborts), sm_spad
 (arbitration and NTT ownership), sm_mac (the three operations), sm_cmd
 (registers, rings and error records) and sm_seq (pass order and dependencies
@@ -94,6 +95,8 @@ Cover points
 - All 32 read IDs and all 32 write IDs outstanding at once.
 - A burst shortened by a 4 KiB boundary.
 - A scratchpad request held for arbitration on the last word of a load.
+- An abort while a tile read or write of sm_bconv waits for its bank
+  (``c_abort_held_request`` in ``sm_bconv_chk``).
 - Command ring wrap, completion ring full.
 - NTT ownership of a group while a client requests it.
 - KEYIP with one digit and with two digits, with and without ``acc_in``.
