@@ -124,6 +124,8 @@ module sm_bconv_chk #(
   assert property (
     u_tiles.feed_done_reg <= u_tiles.feed_tile_reg && u_tiles.feed_tile_reg <= u_tiles.load_tile_reg &&
       u_tiles.load_tile_reg <= u_tiles.feed_done_reg + u_tiles.in_bufs_reg);
+  a_tile_start :
+  assert property (u_feed.tile_start |-> $past(u_tiles.tile_go) && !$past(u_feed.tile_start));
   a_tiles_bound :
   assert property (u_tiles.stored_reg <= TILES && u_tiles.load_tile_reg <= TILES);
 
