@@ -44,6 +44,7 @@ module sm_bconv_chk #(
     input [           2:0] shift
 );
 
+  localparam [3:0] ST_TBL = 4'd5;
   localparam [3:0] ST_RUN = 4'd8;
   localparam BUF_W = 4;
   localparam BUFS = 1 << BUF_W;
@@ -101,6 +102,8 @@ module sm_bconv_chk #(
   ) == ST_RUN && $past(
       u_tiles.stored_reg
   ) == TILES);
+  a_tbl_in_setup :
+  assert property (u_ctl.tbl_req_valid_reg |-> $past(u_ctl.state_reg) == ST_TBL);
   a_abort_no_start :
   assert property (abort && !tin_req_valid |=> !tin_req_valid);
   a_abort_no_write :
@@ -128,6 +131,14 @@ module sm_bconv_chk #(
   assert property (u_feed.tile_start |-> $past(u_tiles.tile_go) && !$past(u_feed.tile_start));
   a_tiles_bound :
   assert property (u_tiles.stored_reg <= TILES && u_tiles.load_tile_reg <= TILES);
+
+  // the writer's tile ends with the last word of the highest output limb
+  wire wr_last_word = u_wr.accept && (u_wr.out_tword == u_wr.cfg_tile_words_last) &&
+      (u_wr.out_m == nout - 5'd1);
+  a_tile_done_word :
+  assert property (wr_last_word && !abort |=> u_wr.tile_done || abort);
+  a_tile_done_only :
+  assert property (u_wr.tile_done |-> $past(wr_last_word));
 
   // a tile buffer lies inside its slot, clear of the next buffer
   a_x_in_buffer :
