@@ -685,10 +685,10 @@ Base converter (sm_bconv and sm_scale)
 
 sm_bconv runs one column pass at a time. ``sm_bconv_ctl`` reads the constants
 of the pass, ``sm_bconv_tiles`` moves the tiles between memory and the tile
-slots, and the tiles are converted by a pipeline of five parts: ``sm_bconv_feed`` reads tile words
-on port 6, ``sm_bconv_in`` multiplies by ``pre_j`` and forms the estimate,
-``sm_bconv_array`` multiplies and accumulates in one processing element per
-output prime, ``sm_scale`` applies the correction and reduces, and
+slots, and a pipeline of five parts converts them. ``sm_bconv_feed`` reads tile
+words on port 6, ``sm_bconv_in`` multiplies by ``pre_j`` and forms the
+estimate, ``sm_bconv_array`` multiplies and accumulates in one processing
+element per output prime, ``sm_scale`` applies the correction and reduces, and
 ``sm_bconv_wr`` assembles output words and writes them on port 7. With
 ``BUTTERFLIES/4`` lanes (four at the default), four coefficients of one input
 limb enter per cycle.
@@ -811,9 +811,9 @@ The sm_bconv unit bench prints the rate of every pass it runs, the ideal time
 come from its runs with seed 11 (``make test-unit``), with a fixed 300-cycle
 memory and scratchpad and DMA ports that are always ready. The streaming rate
 counts the cycles from the first to the last tile read, and the pass rate the
-whole pass from ``pass_ready`` to ``pass_done``. The first column was measured
-on the design with two tile buffers per direction and a 16-entry output FIFO,
-with the same bench.
+whole pass from its acceptance to ``pass_done``. The "before" column was
+measured with the same bench on the design with two tile buffers per direction
+and a 16-entry output FIFO.
 
 ======================== ======= ========== ========== ==========
 Pass (n to n')           Ideal   Stream     Stream     Pass
@@ -842,8 +842,8 @@ MODUP (1 to 2)            1,024  18.6 %     100.0 %    60.8 %
 PCONV (1 to 1)            1,024  18.6 %     100.0 %    60.9 %
 ======================== ======= ========== ========== ==========
 
-Every pass now streams at its ideal rate. The whole pass is 660 to 700 cycles
-longer, because a pass first loads its constants (``16 + 4n + n'(n + 1)``
+Every pass now streams at its ideal rate. The whole pass is about 660 to 700
+cycles longer, because a pass first loads its constants (``16 + 4n + n'(n + 1)``
 reads), its first tile arrives one memory latency after the load is issued, and
 it is done only when the stores of its last tile have their write responses.
 This fixed cost weighs on short passes (PCONV at l = 1 and N = 2^12 runs at
