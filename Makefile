@@ -73,7 +73,7 @@ pnr:
 	syn/run_pnr.sh
 
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py -j $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

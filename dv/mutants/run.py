@@ -22,7 +22,11 @@ BUILD = ROOT / "build" / "mutants"
 # all copied from one snapshot taken at the start.
 SNAPSHOT = BUILD / "tree"
 COPIED = ["rtl", "dv"]
-MAX_JOBS = 3
+COLUMNS = ["id", "file", "line", "unit", "class", "old", "new", "test", "result", "waiver"]
+MAX_WAIVERS = 2
+LIVE_ROWS = 30
+# a statement that Verible wrapped is matched over up to this many lines
+MAX_SPAN = 8
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.M)
 BUILD_FAILED = re.compile(r"\bbuild\b.*\bfailed\b")
@@ -33,35 +37,129 @@ VERDICT = re.compile(r"\bFAIL|\bERROR\b|Assertion failed|%Error|%Fatal|\b[1-9]\d
 WRAPPER = re.compile(r"\(see |, see |no result|run error|did not finish|ended with status")
 
 KILLED = "killed"
+# results that take a row out of the count without a verdict on the bench
+APART = ("gone", "build error")
 
-# Survivors shown equivalent with eqy: the module compared, the files read in
-# full and as black boxes, and the nets left unmatched so that the fault and
-# everything it feeds stay inside one partition.
+# Survivors shown equivalent with eqy: the module compared, the files read,
+# the submodules kept as black boxes, the nets left unmatched so that the
+# fault and everything it feeds stay inside one partition, partitions merged
+# so that a register that masks the fault is not cut away from it, and
+# whether both designs start from their reset state.
 PROOFS = {
+    "m15": {
+        "top": "sm_ntt",
+        "read": ["ntt/sm_ntt.v"],
+        "boxes": ["ntt/sm_ntt_geom.v", "ntt/sm_ntt_addr.v", "ntt/sm_ntt_twiddle.v", "ntt/sm_ntt_datapath.v",
+                  "ntt/sm_ntt_seed.v"],
+        "nomatch": ["wr_last_reg"],
+        "merge": [("open_sub", "wr_en_reg"), ("open_sub", "wr_fire"), ("open_sub", "spad_wr_en")],
+        "reset": True,
+    },
     "m28": {
         "top": "sm_seq_expand",
         "read": ["seq/sm_seq_rom.v", "seq/sm_seq_expand.v"],
         "boxes": ["common/sm_fifo.v", "seq/sm_seq_decode.v"],
         "nomatch": ["u_rom.*", "uop", "u_ctl", "u_cond", "u_tmpl", "u_arg", "u_var", "u_bnd",
                     "u_tgt", "loop_*", "is_pass", "is_end", "issue", "step", "cond_true"],
+        "merge": [],
+        "reset": False,
     },
 }
 
 table_lock = threading.Lock()
 
 
-def read_table():
-    with TABLE.open(newline="") as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+def parse_table(text, name):
+    """Rows of a table text; any line that does not parse stops the run."""
+    lines = text.split("\n")
+    if lines and lines[-1] == "":
+        lines.pop()
+    if not lines or lines[0].split("\t") != COLUMNS:
+        sys.exit(f"{name}: the header is not {' '.join(COLUMNS)}")
+    rows = []
+    for number, line in enumerate(lines[1:], 2):
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"{name}:{number}: {len(fields)} fields, expected {len(COLUMNS)}")
+        row = dict(zip(COLUMNS, fields))
+        if not re.fullmatch(r"m\d+", row["id"]) or not row["line"].isdigit():
+            sys.exit(f"{name}:{number}: bad id or line number")
+        if squeeze(row["old"]) == squeeze(row["new"]):
+            sys.exit(f"{name}:{number}: {row['id']} has no fault")
+        rows.append(row)
+    ids = [row["id"] for row in rows]
+    if len(set(ids)) != len(ids):
+        sys.exit(f"{name}: repeated row ids")
     return rows
 
 
+def read_table():
+    return parse_table(TABLE.read_text(), TABLE.relative_to(ROOT))
+
+
 def write_table(rows):
-    columns = list(rows[0].keys())
-    text = "\t".join(columns) + "\n"
+    text = "\t".join(COLUMNS) + "\n"
     for row in rows:
-        text += "\t".join(row[c] or "" for c in columns) + "\n"
+        text += "\t".join(row[c] or "" for c in COLUMNS) + "\n"
     TABLE.write_text(text)
+
+
+def uncommitted(rows):
+    """Rows whose drawn fields differ from the committed table, or None without git."""
+    try:
+        text = subprocess.run(["git", "show", "HEAD:dv/mutants/mutants.tsv"], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    fields = ("file", "line", "old", "new", "test", "waiver")
+    committed = {row["id"]: row for row in parse_table(text, "HEAD:dv/mutants/mutants.tsv")}
+    return [row["id"] for row in rows
+            if row["id"] not in committed or any(row[f] != committed[row["id"]][f] for f in fields)]
+
+
+# ---------------------------------------------------------------------------
+# locating a row's line
+
+
+def squeeze(text):
+    """The text with every run of whitespace reduced to a token boundary."""
+    return " ".join(re.findall(r"[\w$`']+|\S", text))
+
+
+def locate(lines, row):
+    """Where the row's old text stands now, as (first index, line count, occurrences).
+
+    The text is compared without whitespace differences, also over a few
+    lines in case the formatter wrapped it, and the occurrence nearest the
+    recorded line is taken (the earlier one on a tie). None when it is gone.
+    """
+    target = squeeze(row["old"])
+    found = []
+    for first, line in enumerate(lines):
+        text = squeeze(line)
+        if not text or not target.startswith(text):
+            continue
+        last = first
+        while text != target and last + 1 < min(len(lines), first + MAX_SPAN):
+            last += 1
+            more = squeeze(lines[last])
+            text = f"{text} {more}" if more else text
+            if not target.startswith(text):
+                break
+        if text == target:
+            found.append((first, last - first + 1))
+    if not found:
+        return None
+    recorded = int(row["line"]) - 1
+    first, count = min(found, key=lambda span: (abs(span[0] - recorded), span[0]))
+    return first, count, len(found)
+
+
+def locate_in(tree, row):
+    path = tree / row["file"]
+    if not path.is_file():
+        return None
+    return locate(path.read_text().split("\n"), row)
 
 
 def copy_tree(dest, source=None):
@@ -144,7 +242,19 @@ def evidence(workdir, output):
     return ""
 
 
-def classify(workdir, status, output):
+def compiler_blames(workdir, output, source):
+    """The first compiler message of the run that names the mutated file."""
+    message = re.compile(r"%(Error|Warning)\S*: \S*" + re.escape(source) + r":\d+")
+    texts = [output]
+    texts += [path.read_text(errors="replace") for path in sorted((workdir / "build").rglob("*.log"))]
+    for text in texts:
+        for line in text.splitlines():
+            if message.search(line):
+                return line.strip()
+    return ""
+
+
+def classify(workdir, status, output, source=None):
     if status is None:
         # a check that failed before the limit still kills the mutant
         found = evidence(workdir, output)
@@ -153,7 +263,12 @@ def classify(workdir, status, output):
         return "timeout", "wall-clock limit reached"
     failed_builds = [line for line in output.splitlines() if BUILD_FAILED.search(line)]
     if failed_builds:
-        return "build error", failed_builds[0].strip()
+        # Only a compiler message on the mutated file says that the mutant
+        # does not build; any other build failure leaves the row undecided.
+        blame = compiler_blames(workdir, output, source) if source else ""
+        if blame:
+            return "build error", blame
+        return "no verdict", f"{failed_builds[0].strip()}, with no compiler message on the mutated file"
     counts = SUMMARY.findall(output)
     if status == 0 and counts and int(counts[-1][1]) == 0 and int(counts[-1][0]) > 0:
         return "survived", f"{counts[-1][0]} passed"
@@ -202,31 +317,45 @@ def baseline(test, limit, cache):
     return cache[test + " result"]
 
 
-def prove(row, workdir, limit):
-    """Run the eqy proof of a survivor between the snapshot and its copy."""
-    proof = PROOFS[row["id"]]
-    folder = workdir / "eqy"
-    folder.mkdir(exist_ok=True)
-    sides = {"gold": SNAPSHOT / "rtl", "gate": workdir / "rtl"}
+def eqy_config(proof, gold, gate):
     text = ""
-    for side, rtl in sides.items():
+    modules = " ".join("=" + Path(f).stem for f in proof["boxes"])
+    for side, rtl in (("gold", gold), ("gate", gate)):
         boxes = " ".join(str(rtl / f) for f in proof["boxes"])
         files = " ".join(str(rtl / f) for f in proof["read"])
         text += f"[{side}]\n"
         text += f"read_verilog -I{rtl} -lib {boxes}\n"
         text += f"read_verilog -I{rtl} {files}\n"
-        # the ROM case statements would otherwise become memories, which the
-        # SAT strategy skips
-        text += f"prep -flatten -top {proof['top']}\nmemory_map\nopt_clean\n\n"
+        text += f"hierarchy -top {proof['top']}\nproc\nflatten\n"
+        if proof["reset"]:
+            # One reset cycle, written back as the initial state. The boxes
+            # are emptied for it, because sim refuses black boxes.
+            text += f"setattr -mod -unset blackbox {modules}\n"
+            text += f"sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w {proof['top']}\n"
+            text += f"setattr -mod -set blackbox 1 {modules}\n"
+        # the ROM case statements would otherwise become memories
+        text += f"prep -top {proof['top']}\nmemory_map\nopt_clean\n\n"
     text += f"[match {proof['top']}]\n"
     text += "".join(f"gold-nomatch {net}\n" for net in proof["nomatch"])
-    text += "\n[strategy sat]\nuse sat\ndepth 5\n"
+    text += f"\n[partition {proof['top']}]\n"
+    text += "".join(f"merge {first} {second}\n" for first, second in proof["merge"])
+    # The sat strategy leaves the gold registers undefined, which passes any
+    # registered difference, so the proof runs k-induction under sby.
+    text += "\n[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n"
+    return text
+
+
+def prove(row, workdir, limit):
+    """Run the eqy proof of a survivor between the snapshot and its copy."""
+    proof = PROOFS[row["id"]]
+    folder = workdir / "eqy"
+    folder.mkdir(exist_ok=True)
     config = folder / f"{row['id']}.eqy"
-    config.write_text(text)
+    config.write_text(eqy_config(proof, SNAPSHOT / "rtl", workdir / "rtl"))
     log = folder / "eqy.log"
     with log.open("w") as out:
         try:
-            status = subprocess.run(["eqy", "-f", config.name], cwd=folder, stdout=out,
+            status = subprocess.run(["eqy", "-f", "-j", "2", config.name], cwd=folder, stdout=out,
                                     stderr=subprocess.STDOUT, timeout=limit).returncode
         except subprocess.TimeoutExpired:
             return False
@@ -234,36 +363,39 @@ def prove(row, workdir, limit):
 
 
 def apply(row, workdir):
-    """Write the mutant into its copy; False when its old text is gone."""
+    """Write the mutant into its copy, in place of the located line at its indentation."""
     target = workdir / row["file"]
-    if not target.exists():
-        return False
     lines = target.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        return False
-    lines[number - 1] = row["new"]
+    where = locate(lines, row)
+    if where is None:
+        return None
+    first, count, _ = where
+    indent = re.match(r"\s*", lines[first]).group()
+    lines[first:first + count] = [indent + row["new"].strip()]
     target.write_text("\n".join(lines))
-    return True
+    return where
 
 
 def run_row(row, limit, cache):
+    """Run one row; returns (result, where, detail, seconds)."""
+    where = locate_in(SNAPSHOT, row)
+    if where is None:
+        return "gone", None, "old text no longer in the file", 0.0
     test = row["test"]
     passed, _, detail = baseline(test, limit, cache)
     if not passed:
-        return "baseline failed", f"unmutated bench: {detail}", 0.0
+        return "baseline failed", where, f"unmutated bench: {detail}", 0.0
     workdir = BUILD / row["id"]
     copy_tree(workdir)
-    if not apply(row, workdir):
-        return "gone", "old text not on its line", 0.0
+    apply(row, workdir)
     status, output, seconds = run_test(workdir, test, limit, workdir / "test.log")
-    result, detail = classify(workdir, status, output)
+    result, detail = classify(workdir, status, output, row["file"])
     if result == "survived" and row["id"] in PROOFS:
         if prove(row, workdir, limit):
             result, detail = "equivalent", f"eqy proves {PROOFS[row['id']]['top']} unchanged"
         else:
             detail += ", eqy proof did not pass"
-    return result, detail, seconds
+    return result, where, detail, seconds
 
 
 def record(row, result, rows):
@@ -272,23 +404,71 @@ def record(row, result, rows):
         write_table(rows)
 
 
+def place(row, where):
+    if where is None:
+        return f"{row['file']}:{row['line']}"
+    first, count, found = where
+    text = f"{row['file']}:{first + 1}"
+    if count > 1:
+        text += f"+{count - 1}"
+    if first + 1 != int(row["line"]):
+        text += f" (drawn at {row['line']})"
+    if found > 1:
+        text += f" ({found} matches)"
+    return text
+
+
+def verdict(outcomes):
+    """Counts, the rows that block and the closing line of a run."""
+    counts = {}
+    blocking = []
+    for row, result, _, _, _ in outcomes:
+        waived = bool(row["waiver"].strip())
+        key = "waived" if result == "survived" and waived else result
+        counts[key] = counts.get(key, 0) + 1
+        if key not in (KILLED, "equivalent", "waived") + APART:
+            blocking.append(row["id"])
+    live = len(outcomes) - sum(counts.get(name, 0) for name in APART)
+    order = [KILLED, "equivalent", "waived", "survived", "timeout", "no verdict", "baseline failed"] + list(APART)
+    parts = [f"{counts[name]} {name}" for name in order if counts.get(name)]
+    line = f"mutants: {len(outcomes)} rows, {live} live: " + ", ".join(parts)
+    return blocking, line
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="rows to run (default: all)")
-    parser.add_argument("-j", "--jobs", type=int, default=2, help=f"mutants in parallel, at most {MAX_JOBS}")
+    parser.add_argument("-j", "--jobs", type=int, default=int(os.environ.get("JOBS", "2")),
+                        help="rows run in parallel (default: JOBS, else 2)")
     parser.add_argument("--limit", type=float, default=900, help="wall-clock limit of one test in seconds")
     parser.add_argument("--baseline", action="store_true", help="run only the unmutated benches")
+    parser.add_argument("--locate", action="store_true", help="only print where each row's line stands now")
     args = parser.parse_args()
-    jobs = max(1, min(args.jobs, MAX_JOBS))
+    jobs = max(1, args.jobs)
 
     rows = read_table()
     chosen = [r for r in rows if not args.ids or r["id"] in args.ids]
     unknown = set(args.ids) - {r["id"] for r in rows}
     if unknown:
         sys.exit(f"unknown rows: {' '.join(sorted(unknown))}")
+    if args.locate:
+        for row in chosen:
+            where = locate_in(ROOT, row)
+            print(f"{row['id']} {row['unit']:6} {'live' if where else 'gone':5} {place(row, where)}")
+        return 0
+
+    waivers = [row["id"] for row in rows if row["waiver"].strip()]
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"{len(waivers)} waived rows ({' '.join(waivers)}), at most {MAX_WAIVERS} are allowed")
+    # The table is committed before any run, so a row that is not is refused.
+    fresh = uncommitted(chosen)
+    if fresh is None:
+        sys.exit("the committed table cannot be read with git, so no row is run")
+    if fresh:
+        sys.exit(f"rows not committed as they stand: {' '.join(fresh)}")
+
     BUILD.mkdir(parents=True, exist_ok=True)
     copy_tree(SNAPSHOT, ROOT)
-
     cache = {"lock": threading.Lock(), "fingerprint": fingerprint()}
     if args.baseline:
         tests = sorted({row["test"] for row in chosen})
@@ -298,31 +478,34 @@ def main():
             print(f"{'pass' if passed else 'FAIL'} {seconds:6.0f} s  {test}  {detail[:80]}")
         return 0 if all(o[0] for o in outcomes) else 1
 
-    results = []
+    # Baselines go in first, so that no worker waits on one that has not started.
+    start = time.monotonic()
+    live_tests = []
+    for row in chosen:
+        if row["test"] not in live_tests and locate_in(SNAPSHOT, row) is not None:
+            live_tests.append(row["test"])
+    outcomes = []
     with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test in live_tests:
+            pool.submit(baseline, test, args.limit, cache)
         futures = [(row, pool.submit(run_row, row, args.limit, cache)) for row in chosen]
         for row, future in futures:
-            result, detail, seconds = future.result()
+            result, where, detail, seconds = future.result()
             record(row, result, rows)
-            results.append((row, result, detail, seconds))
-            print(f"{row['id']} {row['unit']:6} {result:14} {seconds:6.0f} s  {detail[:90]}", flush=True)
+            outcomes.append((row, result, where, detail, seconds))
+            waived = " waived" if result == "survived" and row["waiver"].strip() else ""
+            print(f"{row['id']} {row['unit']:6} {row['class']:8} {result + waived:15} {seconds:5.0f} s  "
+                  f"{place(row, where)}  {detail[:100]}", flush=True)
 
-    # summary
-    print()
-    print(f"{'id':4} {'unit':6} {'class':8} {'result':14} {'waived':6} line")
-    for row, result, _, _ in results:
-        waived = "yes" if row.get("waiver", "").strip() else ""
-        print(f"{row['id']:4} {row['unit']:6} {row['class']:8} {result:14} {waived:6} {row['file']}:{row['line']}")
-    killed = sum(result == KILLED for _, result, _, _ in results)
-    apart = {name: sum(result == name for _, result, _, _ in results) for name in ("equivalent", "gone")}
-    failed = len(results) - killed - sum(apart.values())
-    blocking = [row["id"] for row, result, _, _ in results
-                if result not in (KILLED, "equivalent", "gone") and not row.get("waiver", "").strip()]
-    for name, count in apart.items():
-        if count:
-            print(f"{count} rows {name}")
-    print(f"{killed} passed, {failed} failed")
-    return 1 if blocking else 0
+    blocking, line = verdict(outcomes)
+    minutes = (time.monotonic() - start) / 60
+    if len(chosen) == len(rows) and len(outcomes) - sum(r in APART for _, r, _, _, _ in outcomes) < LIVE_ROWS:
+        line += f", fewer than {LIVE_ROWS} live rows"
+    if blocking:
+        print(f"{line}; FAIL ({' '.join(blocking)}) in {minutes:.1f} min")
+        return 1
+    print(f"{line}; pass in {minutes:.1f} min")
+    return 0
 
 
 if __name__ == "__main__":
