@@ -16,9 +16,13 @@ MIN_PER_UNIT = 2
 MAX_PER_UNIT = 6
 
 # The byte stream is AES-CTR over zeros keyed by a fixed pass phrase, the
-# usual way to make GNU shuf repeatable.
+# usual way to make GNU shuf repeatable. A later draw is keyed by the first
+# id it adds (sulmona-mutants-m31), so the table itself records its seed.
 SEED = "sulmona-mutants-1"
-STREAM = f"openssl enc -aes-256-ctr -pass pass:{SEED} -nosalt -pbkdf2 </dev/zero 2>/dev/null"
+
+
+def stream(seed):
+    return f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 </dev/zero 2>/dev/null"
 
 # quick mode of every unit bench
 TESTS = {
@@ -455,11 +459,11 @@ def candidates():
     return rows
 
 
-def shuffled(rows):
+def shuffled(rows, seed):
     """The rows in the order of one seeded shuf over their keys."""
     keys = "\n".join(f"{row['file']}:{row['line']}" for row in rows) + "\n"
     order = subprocess.run(
-        ["bash", "-c", f"shuf --random-source=<({STREAM})"],
+        ["bash", "-c", f"shuf --random-source=<({stream(seed)})"],
         input=keys,
         capture_output=True,
         text=True,
@@ -469,21 +473,31 @@ def shuffled(rows):
     return [by_key[key] for key in order]
 
 
-def draw(rows):
-    pools = {cls: shuffled([r for r in rows if r["class"] == cls]) for cls in ("control", "datapath")}
+def draw(rows, seed=SEED, live=()):
+    """Rows that bring the live rows up to PER_CLASS of each class.
+
+    For the first draw there are no live rows. A later draw counts the live
+    rows against the unit caps and class quotas and fills the rest.
+    """
+    pools = {cls: shuffled([r for r in rows if r["class"] == cls], seed) for cls in ("control", "datapath")}
     taken = []
     count = {unit: 0 for unit in UNITS}
     quota = {"control": PER_CLASS, "datapath": PER_CLASS}
+    for row in live:
+        count[row["unit"]] = count.get(row["unit"], 0) + 1
+        quota[row["class"]] -= 1
 
     def take(row):
         taken.append(row)
-        count[row["unit"]] += 1
+        count[row["unit"]] = count.get(row["unit"], 0) + 1
         quota[row["class"]] -= 1
         pools[row["class"]].remove(row)
 
     # two rows for every unit, one of each class where it has both
     for unit in UNITS:
         for cls in ("control", "datapath"):
+            if count[unit] >= MIN_PER_UNIT or quota[cls] <= 0:
+                continue
             pick = next((r for r in pools[cls] if r["unit"] == unit), None)
             if pick:
                 take(pick)
@@ -496,9 +510,9 @@ def draw(rows):
     # the rest in shuf order, capped per unit
     for cls in ("control", "datapath"):
         for row in list(pools[cls]):
-            if quota[cls] == 0:
+            if quota[cls] <= 0:
                 break
-            if count[row["unit"]] < MAX_PER_UNIT:
+            if count.get(row["unit"], 0) < MAX_PER_UNIT:
                 take(row)
     return taken
 
@@ -510,9 +524,45 @@ def test_of(row):
     return TESTS[unit]
 
 
+def write_rows(out, rows, first):
+    for number, row in enumerate(rows, first):
+        fields = [f"m{number:02d}", row["file"], str(row["line"]), row["unit"], row["class"],
+                  row["old"], row["new"], test_of(row), "not run", ""]
+        if any("\t" in field for field in fields):
+            sys.exit(f"tab in {row['file']}:{row['line']}")
+        out.write("\t".join(fields) + "\n")
+
+
+def add(rows):
+    """Append rows to the table until PER_CLASS live rows of each class stand."""
+    from run import locate_in, read_table, squeeze
+
+    table = read_table()
+    # a row that did not build has left the count like one whose line is gone
+    live = [row for row in table if locate_in(ROOT, row) is not None and row["result"] != "build error"]
+    # A line that any row has drawn is never drawn again, nor a line with the
+    # same text in that file, which the runner could not tell apart.
+    drawn = {(row["file"], squeeze(row["old"])) for row in table}
+    fresh = [row for row in rows if (row["file"], squeeze(row["old"])) not in drawn]
+    first = max(int(row["id"][1:]) for row in table) + 1
+    seed = f"sulmona-mutants-m{first:02d}"
+    classes = {cls: sum(row["class"] == cls for row in live) for cls in ("control", "datapath")}
+    print(f"{len(live)} live rows of {len(table)} ({classes['control']} control, "
+          f"{classes['datapath']} datapath)")
+    if len(live) >= 2 * PER_CLASS:
+        print("nothing to draw")
+        return
+    added = draw(fresh, seed, live)
+    added.sort(key=lambda r: (UNITS.index(r["unit"]), r["file"], r["line"]))
+    with TABLE.open("a") as out:
+        write_rows(out, added, first)
+    print(f"{len(added)} rows m{first:02d} to m{first + len(added) - 1:02d} added with seed {seed}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--add", action="store_true", help="add rows to the table in place of gone ones")
     args = parser.parse_args()
 
     rows = candidates()
@@ -522,19 +572,17 @@ def main():
         total = {cls: sum(r["class"] == cls for r in rows) for cls in ("control", "datapath")}
         print(f"{len(rows)} candidates, {total['control']} control, {total['datapath']} datapath")
         return
+    if args.add:
+        add(rows)
+        return
     if TABLE.exists():
-        sys.exit(f"{TABLE.relative_to(ROOT)} exists; the draw is made once and later draws only add rows")
+        sys.exit(f"{TABLE.relative_to(ROOT)} exists; the draw is made once and later draws only add rows (--add)")
 
     drawn = draw(rows)
     drawn.sort(key=lambda r: (UNITS.index(r["unit"]), r["file"], r["line"]))
     with TABLE.open("w") as out:
         out.write("\t".join(COLUMNS) + "\n")
-        for number, row in enumerate(drawn, 1):
-            fields = [f"m{number:02d}", row["file"], str(row["line"]), row["unit"], row["class"],
-                      row["old"], row["new"], test_of(row), "not run", ""]
-            if any("\t" in field for field in fields):
-                sys.exit(f"tab in {row['file']}:{row['line']}")
-            out.write("\t".join(fields) + "\n")
+        write_rows(out, drawn, 1)
     print(f"{len(drawn)} rows written to {TABLE.relative_to(ROOT)}")
 
 
