@@ -391,7 +391,10 @@ def run_row(row, limit, cache):
     status, output, seconds = run_test(workdir, test, limit, workdir / "test.log")
     result, detail = classify(workdir, status, output, row["file"])
     if result == "survived" and row["id"] in PROOFS:
-        if prove(row, workdir, limit):
+        start = time.monotonic()
+        proved = prove(row, workdir, limit)
+        seconds += time.monotonic() - start
+        if proved:
             result, detail = "equivalent", f"eqy proves {PROOFS[row['id']]['top']} unchanged"
         else:
             detail += ", eqy proof did not pass"
