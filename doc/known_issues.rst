@@ -42,16 +42,27 @@ Verification
   duplicated are not yet part of ``make formal``. The matching concurrent
   assertions run in every simulation (``sm_ntt_chk``, ``sm_seq_chk``,
   ``sm_cmd_chk``).
-- The 30 mutants of ``dv/mutants/mutants.tsv`` are drawn and committed, and
-  ``make mutants`` runs them, but not yet in CI. 23 are killed by their unit
-  benches, m28 is proved equivalent with eqy, and m09 and m30 are gone
-  because their lines moved. Four survive and need a new assertion or an
-  equivalence proof: m15 (sm_ntt, reset value never read, believed
-  equivalent), m17 (sm_ntt seed program restart), m20 (sm_mac multiplier
-  valid on reset) and m23 (sm_bconv table read on reset). A first run of all
-  30 was started before the table was committed. The committed rows are
-  exactly what ``draw.py`` gives on that commit, and every recorded result
-  comes from a later run.
+- ``make mutants`` runs the 30 rows of ``dv/mutants/mutants.tsv`` but is not
+  yet part of ``make ci``, and it fails on the current RTL because four rows
+  survive with no check that catches them. Every row is live now that rows
+  are located by text, so ``m09`` and ``m30`` (reported gone while lines were
+  matched by number) are run again. ``m30`` is killed, and ``m09`` (sm_dma_wr
+  marks a write burst in progress on reset, which holds ``idle`` low until the
+  first write beat) survives. The other survivors are ``m17`` (sm_ntt seed
+  program restart one cycle late), ``m20`` (sm_mac multiplier valid on reset)
+  and ``m23`` (sm_bconv table read on reset). Each needs the bench check named
+  in ``dv/mutants/README.rst``. ``m15`` and ``m28`` are proved equivalent with
+  eqy. A first run of all 30 was started before the table was committed. The
+  committed rows are exactly what ``draw.py`` gives on that commit, and every
+  recorded result comes from a later run.
+- An earlier result for ``m28`` came from the ``sat`` strategy of eqy, which
+  passes any difference held in a register. It has been proved again under
+  the ``sby`` strategy, which the runner now uses for every proof.
+- ``tb_bconv`` after a cycle watchdog and several ``tb_seq`` cases after
+  their first error do not end, so ``m21`` and ``m26`` run into the runner's
+  900 s limit. Both are still counted as killed from the failing check in
+  their logs, but they set the wall time of ``make mutants`` (48.3 minutes
+  with ``JOBS=2`` on a loaded machine).
 
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the
