@@ -26,6 +26,8 @@ rtl/seq/sm_seq_ready.v
 rtl/seq/sm_seq_rom.v
 rtl/seq/sm_seq_decode.v
 rtl/seq/sm_seq_expand.v
+rtl/seq/sm_seq_xfer.v
+rtl/seq/sm_seq_retire.v
 rtl/seq/sm_seq_issue.v
 rtl/seq/sm_seq.v
 rtl/top/sm_top.v

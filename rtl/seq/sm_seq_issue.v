@@ -1,9 +1,9 @@
 // Pass issue. Pass records from the expander are appended to the queue of
 // their unit (NTT, MAC, LOAD, STORE, column) with a copy of the scoreboard
 // counts of their slots. Each queue offers its head once the slot counts and
-// the workspace ready bits allow it. LOAD and STORE share DMA port 0 and
-// their tags carry the slot, which is all a completion needs. NTT and MAC
-// heads fetch their prime constants through table port A when they load.
+// the workspace ready bits allow it. NTT and MAC heads fetch their prime
+// constants through table port A when they load. LOAD and STORE heads go out
+// through sm_seq_xfer, and sm_seq_retire counts the completions.
 module sm_seq_issue #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
@@ -157,8 +157,6 @@ module sm_seq_issue #(
   localparam C_HI1 = C_LO1 + LIMB_W;
   localparam COL_W = C_HI1 + LIMB_W;
 
-  localparam FL_COL_W = 1 + 2 * LIMB_W;
-
   // scoreboard
   wire [NS*CW-1:0] wr_app;
   wire [NS*CW-1:0] rd_app;
@@ -237,19 +235,10 @@ module sm_seq_issue #(
       .rd_cmp     (rd_cmp)
   );
 
-  // in-flight passes, completed in acceptance order
+  // in-flight passes
   wire ntt_fl_ready;
-  wire ntt_fl_valid;
-  wire [3:0] ntt_fl_slot;
-  wire [2:0] ntt_fl_count;
   wire mac_fl_ready;
-  wire mac_fl_valid;
-  wire [2*NS-1:0] mac_fl_masks;
-  wire [2:0] mac_fl_count;
   wire col_fl_ready;
-  wire col_fl_valid;
-  wire [FL_COL_W-1:0] col_fl_range;
-  wire [2:0] col_fl_count;
 
   // queues
   wire [NTT_W-1:0] ntt_next;
@@ -293,9 +282,6 @@ module sm_seq_issue #(
                                   (|ld_next) || (|st_next) || (|col_next) ||
                                   (|ntt_next[NTT_W-1:N_ENTRY+5]) || (|ntt_next[N_ENTRY-1:0]) ||
                                   (|mac_next[MAC_W-1:M_ENTRY+5]) || (|mac_next[M_ENTRY-1:0]);
-
-  // completion tags carry the slot in their low bits, the rest is for the checker
-  wire unused_tags = (|x_rd_done_tag[7:4]) || (|x_wr_done_tag[7:4]);
 
   sm_seq_queue #(
       .WIDTH     (NTT_W),
@@ -503,159 +489,93 @@ module sm_seq_issue #(
   assign col_in_base  = col_head[C_IN+:AW];
   assign col_out_base = col_head[C_OUT+:AW];
 
-  // DMA port 0: LOAD and STORE heads, the choice held while not accepted
-  reg  x_lock_reg;
-  reg  x_store_reg;
-  reg  x_rr_reg;
-  wire x_store = x_lock_reg ? x_store_reg : (st_valid && (!ld_valid || x_rr_reg));
-  wire x_fire = x_valid && x_ready;
-
-  assign x_valid = x_store ? st_valid : ld_valid;
-  assign ld_take = x_ready && !x_store;
-  assign st_take = x_ready && x_store;
-
-  always @(posedge clk) begin
-    if (!rst_n || !run) begin
-      x_lock_reg  <= 1'b0;
-      x_store_reg <= 1'b0;
-      x_rr_reg    <= 1'b0;
-    end else if (x_fire) begin
-      x_lock_reg <= 1'b0;
-      x_rr_reg   <= !x_store;
-    end else if (x_valid) begin
-      x_lock_reg  <= 1'b1;
-      x_store_reg <= x_store;
-    end
-  end
-
+  // LOAD and STORE on sm_dma port 0, always whole limbs
   localparam [LOGN_MAX-3:0] WORDS_MIN = 1 << (LOGN_MIN - 3);
 
-  assign x_write = x_store;
-  assign x_addr  = x_store ? st_head[X_ADDR+:AW] : ld_head[X_ADDR+:AW];
-  assign x_slot  = x_store ? st_h_slot : ld_h_slot;
   assign x_words = WORDS_MIN << (logn - 5'd12);
   assign x_word  = {(LOGN_MAX - 3) {1'b0}};
-  assign x_tag   = {x_store, 3'b000, x_slot};
 
-  // outstanding transfers per slot
-  reg     [    NS-1:0] ld_busy_reg;
-  reg     [    NS-1:0] st_busy_reg;
-  reg     [    NS-1:0] st_ws_reg;
-  reg     [LIMB_W-1:0] st_limb_reg                       [0:NS-1];
+  wire [NS-1:0] ld_back;
+  wire [NS-1:0] st_back;
+  wire ws_set;
+  wire [LIMB_W-1:0] ws_set_limb;
+  wire xfer_busy;
 
-  wire    [       3:0] rd_done_slot = x_rd_done_tag[3:0];
-  wire    [       3:0] wr_done_slot = x_wr_done_tag[3:0];
-  wire                 ld_done = track && x_rd_done;
-  wire                 st_done = track && x_wr_done;
-
-  integer              slot_j;
-  reg                  st_set_ws;
-  reg     [LIMB_W-1:0] st_set_limb;
-  always @(*) begin
-    st_set_ws   = 1'b0;
-    st_set_limb = {LIMB_W{1'b0}};
-    for (slot_j = 0; slot_j < NS; slot_j = slot_j + 1) begin
-      if (wr_done_slot == slot_j[3:0]) begin
-        st_set_ws   = st_ws_reg[slot_j];
-        st_set_limb = st_limb_reg[slot_j];
-      end
-    end
-  end
-
-  // in-flight FIFOs
-  wire ntt_fire = ntt_valid && ntt_ready;
-  wire mac_fire = mac_valid && mac_ready;
-  wire col_fire = col_valid && col_ready;
-  wire ntt_retire = track && ntt_done;
-  wire mac_retire = track && mac_done;
-  wire col_retire = track && col_done;
-
-  sm_fifo #(
-      .WIDTH     (4),
-      .DEPTH_LOG2(2)
-  ) u_ntt_fl (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ntt_fire),
-      .in_ready (ntt_fl_ready),
-      .in_data  (ntt_h_slot),
-      .out_valid(ntt_fl_valid),
-      .out_ready(ntt_retire || flush),
-      .out_data (ntt_fl_slot),
-      .count    (ntt_fl_count)
+  sm_seq_xfer #(
+      .AXI_ADDR_W(AXI_ADDR_W),
+      .SLOTS     (NS),
+      .LIMB_BITS (LIMB_W)
+  ) u_xfer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .run          (run),
+      .track        (track),
+      .ld_valid     (ld_valid),
+      .ld_take      (ld_take),
+      .ld_slot      (ld_h_slot),
+      .ld_addr      (ld_head[X_ADDR+:AW]),
+      .st_valid     (st_valid),
+      .st_take      (st_take),
+      .st_slot      (st_h_slot),
+      .st_addr      (st_head[X_ADDR+:AW]),
+      .st_ws        (st_head[X_WS]),
+      .st_limb      (st_head[X_LIMB+:LIMB_W]),
+      .x_valid      (x_valid),
+      .x_ready      (x_ready),
+      .x_write      (x_write),
+      .x_addr       (x_addr),
+      .x_slot       (x_slot),
+      .x_tag        (x_tag),
+      .x_rd_done    (x_rd_done),
+      .x_rd_done_tag(x_rd_done_tag),
+      .x_wr_done    (x_wr_done),
+      .x_wr_done_tag(x_wr_done_tag),
+      .ld_back      (ld_back),
+      .st_back      (st_back),
+      .ws_set       (ws_set),
+      .ws_set_limb  (ws_set_limb),
+      .busy         (xfer_busy)
   );
 
-  sm_fifo #(
-      .WIDTH     (2 * NS),
-      .DEPTH_LOG2(2)
-  ) u_mac_fl (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mac_fire),
-      .in_ready (mac_fl_ready),
-      .in_data  ({mac_head[M_WR+:NS], mac_head[M_RD+:NS]}),
-      .out_valid(mac_fl_valid),
-      .out_ready(mac_retire || flush),
-      .out_data (mac_fl_masks),
-      .count    (mac_fl_count)
+  // retirement of accepted passes
+  wire ws_set_range;
+  wire [LIMB_W-1:0] ws_set_lo;
+  wire [LIMB_W-1:0] ws_set_hi;
+  wire retire_busy;
+
+  sm_seq_retire #(
+      .SLOTS    (NS),
+      .LIMB_BITS(LIMB_W)
+  ) u_retire (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .track       (track),
+      .ntt_fire    (ntt_valid && ntt_ready),
+      .ntt_slot    (ntt_h_slot),
+      .ntt_fl_ready(ntt_fl_ready),
+      .mac_fire    (mac_valid && mac_ready),
+      .mac_rd_mask (mac_head[M_RD+:NS]),
+      .mac_wr_mask (mac_head[M_WR+:NS]),
+      .mac_fl_ready(mac_fl_ready),
+      .col_fire    (col_valid && col_ready),
+      .col_ws      (col_head[C_WS1]),
+      .col_lo      (col_head[C_LO1+:LIMB_W]),
+      .col_hi      (col_head[C_HI1+:LIMB_W]),
+      .col_fl_ready(col_fl_ready),
+      .ntt_done    (ntt_done),
+      .mac_done    (mac_done),
+      .col_done    (col_done),
+      .ld_back     (ld_back),
+      .st_back     (st_back),
+      .done_wr     (done_wr),
+      .done_rd     (done_rd),
+      .ws_set_range(ws_set_range),
+      .ws_set_lo   (ws_set_lo),
+      .ws_set_hi   (ws_set_hi),
+      .busy        (retire_busy)
   );
-
-  sm_fifo #(
-      .WIDTH     (FL_COL_W),
-      .DEPTH_LOG2(2)
-  ) u_col_fl (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (col_fire),
-      .in_ready (col_fl_ready),
-      .in_data  (col_head[C_WS1+:FL_COL_W]),
-      .out_valid(col_fl_valid),
-      .out_ready(col_retire || flush),
-      .out_data (col_fl_range),
-      .count    (col_fl_count)
-  );
-
-  wire unused_fl = (|ntt_fl_count) || (|mac_fl_count) || (|col_fl_count);
-
-  // per-slot transfer state and completions
-  genvar gs;
-  generate
-    for (gs = 0; gs < NS; gs = gs + 1) begin : g_slot
-      localparam [3:0] SLOT = gs;
-      wire issue_here = x_fire && (x_slot == SLOT);
-      wire ld_back = ld_done && (rd_done_slot == SLOT);
-      wire st_back = st_done && (wr_done_slot == SLOT);
-
-      always @(posedge clk) begin
-        if (!rst_n || flush) begin
-          ld_busy_reg[gs] <= 1'b0;
-          st_busy_reg[gs] <= 1'b0;
-        end else begin
-          if (issue_here && !x_store) begin
-            ld_busy_reg[gs] <= 1'b1;
-          end else if (ld_back) begin
-            ld_busy_reg[gs] <= 1'b0;
-          end
-          if (issue_here && x_store) begin
-            st_busy_reg[gs] <= 1'b1;
-          end else if (st_back) begin
-            st_busy_reg[gs] <= 1'b0;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (issue_here && x_store) begin
-          st_ws_reg[gs]   <= st_head[X_WS];
-          st_limb_reg[gs] <= st_head[X_LIMB+:LIMB_W];
-        end
-      end
-
-      assign done_wr[2*gs+:2] = {1'b0, ld_back} + {1'b0, ntt_retire && (ntt_fl_slot == SLOT)} +
-                                {1'b0, mac_retire && mac_fl_masks[NS+gs]};
-      assign done_rd[2*gs+:2] = {1'b0, st_back} + {1'b0, mac_retire && mac_fl_masks[gs]};
-    end
-  endgenerate
 
   // workspace ready bits
   sm_seq_ready #(
@@ -665,11 +585,11 @@ module sm_seq_issue #(
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear || flush),
-      .set_one      (st_done && st_set_ws),
-      .set_one_limb (st_set_limb),
-      .set_range    (col_retire && col_fl_range[0]),
-      .set_lo       (col_fl_range[1+:LIMB_W]),
-      .set_hi       (col_fl_range[1+LIMB_W+:LIMB_W]),
+      .set_one      (ws_set),
+      .set_one_limb (ws_set_limb),
+      .set_range    (ws_set_range),
+      .set_lo       (ws_set_lo),
+      .set_hi       (ws_set_hi),
       .test_one_limb(ld_head[X_LIMB+:LIMB_W]),
       .test_one_ok  (ready_one_ok),
       .test_lo      (col_head[C_LO0+:LIMB_W]),
@@ -679,7 +599,6 @@ module sm_seq_issue #(
   );
 
   assign drained = ntt_empty && mac_empty && ld_empty && st_empty && col_empty &&
-                   !ntt_fl_valid && !mac_fl_valid && !col_fl_valid &&
-                   !(|ld_busy_reg) && !(|st_busy_reg);
+                   !retire_busy && !xfer_busy;
 
 endmodule

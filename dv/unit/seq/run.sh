@@ -27,6 +27,8 @@ for config in $CONFIGS; do
     "$RTL/seq/sm_seq_queue.v" \
     "$RTL/seq/sm_seq_sb.v" \
     "$RTL/seq/sm_seq_ready.v" \
+    "$RTL/seq/sm_seq_xfer.v" \
+    "$RTL/seq/sm_seq_retire.v" \
     "$RTL/seq/sm_seq_issue.v" \
     "$RTL/seq/sm_seq.v" \
     "$RTL/seq/sm_seq_chk.sv" \
