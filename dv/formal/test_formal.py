@@ -109,5 +109,5 @@ def test_seq_order():
 
 
 def test_cmd_ring():
-    """Every ring entry handed over once and recorded once, bounded, with its covers."""
-    run_proof("cmd_ring", ["prove", "cover"])
+    """Every ring entry fetched, handed over and recorded once, unbounded, with its covers."""
+    run_proof("cmd_ring", ["prove", "resume", "fatal", "wrap", "fetch_err"])

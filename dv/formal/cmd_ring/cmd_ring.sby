@@ -1,18 +1,29 @@
 [tasks]
 prove
-cover
+resume cover
+fatal cover
+wrap cover
+fetch_err cover
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 32
+resume: depth 44
+fatal: depth 40
+wrap: depth 44
+fetch_err: depth 32
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -I . --empty-blackboxes --top sm_cmd_ring_prop sm_cmd_tables_cut.v sm_cmd_ring.v sm_cmd.v sm_cmd_ring_prop.sv
+read_slang -I . --empty-blackboxes --top sm_cmd_ring_prop sm_cmd_tables_cut.v sm_cmd_ring.v sm_cmd.v sm_cmd_ring_prop.sv \
+prove: -G COVER_GOAL=0
+resume: -G COVER_GOAL=1 -G RING_LOG2_MAX=2
+fatal: -G COVER_GOAL=2 -G RING_LOG2_MAX=2
+wrap: -G COVER_GOAL=3 -G RING_LOG2_MAX=2
+fetch_err: -G COVER_GOAL=4 -G RING_LOG2_MAX=2
 prep -top sm_cmd_ring_prop
 flatten
 delete t:*sm_cmd_tables*

@@ -3,7 +3,9 @@
 module sm_cmd_ring_prop #(
     parameter AXI_ADDR_W = 40,
     // largest log2 ring size the host programs
-    parameter RING_LOG2_MAX = 12
+    parameter RING_LOG2_MAX = 12,
+    // one reachability goal, with a host and ports that never stall, or 0
+    parameter COVER_GOAL = 0
 ) (
     input clk,
 
@@ -579,7 +581,7 @@ module sm_cmd_ring_prop #(
   wire status_ready = e_fetched_reg && (e_fetch_err_reg || e_seq_done_reg) && !e_seq_open_reg;
 
   always @(*) begin
-    if (rst_n_reg) begin
+    if (rst_n_reg && COVER_GOAL == 0) begin
       // registers
       assert (m_enable_reg == u_dut.enable_reg);
       assert (m_cmd_log2_reg == u_dut.cmd_log2size_reg);
@@ -733,6 +735,15 @@ module sm_cmd_ring_prop #(
     end
   end
 
+  // Cover goals run with a quiet host and ports that never stall, because
+  // smtbmc needs minutes per step past 30 cycles of the free environment.
+  always @(*) begin
+    if (COVER_GOAL != 0) begin
+      assume (!s_axil_arvalid && s_axil_bready);
+      assume (d_rd_ready && d_wr_ready);
+    end
+  end
+
   // reachability of resume, fatal rewrite, ring wrap and a failed fetch
   reg seen_halt_reg;
   reg seen_resume_reg;
@@ -752,10 +763,12 @@ module sm_cmd_ring_prop #(
 
   always @(*) begin
     if (rst_n_reg) begin
-      cover (seen_resume_reg && cmd_fire);
-      cover (seen_fatal_reg && rec_ok && e_handed_reg);
-      cover (rec_ok && head_index == cmd_mask && head_index != {IDX_W{1'b0}});
-      cover (rec_ok && d_wr_data[48+:8] == {6'd0, ST_AXI_ERROR} && e_fetch_err_reg);
+      if (COVER_GOAL == 1) cover (seen_resume_reg && cmd_fire);
+      if (COVER_GOAL == 2) cover (seen_fatal_reg && rec_ok && e_handed_reg);
+      if (COVER_GOAL == 3) cover (rec_ok && head_index == cmd_mask && head_index != {IDX_W{1'b0}});
+      if (COVER_GOAL == 4) begin
+        cover (rec_ok && d_wr_data[48+:8] == {6'd0, ST_AXI_ERROR} && e_fetch_err_reg);
+      end
     end
   end
 
