@@ -104,8 +104,17 @@ def test_ntt_banks():
 
 
 def test_seq_order():
-    """No pass issued before the earlier passes it depends on have completed, bounded."""
-    run_proof("seq_order", ["slot_mul", "limb_mul", "slot_free", "limb_free"])
+    """No pass issued before the earlier passes it depends on have completed: the scoreboard
+    and ready bits unbounded at a reduced size, the whole of sm_seq bounded."""
+    bounded = ["slot_mul", "limb_mul", "slot_free", "limb_free"]
+    run_proof("seq_order", ["sb", "sb_cover"] + bounded)
+    sby = ROOT / "dv/formal/seq_order/seq_order.sby"
+    lines = ["seq_order_sb: unbounded, k-induction"]
+    for task in bounded:
+        reached = reached_depth(BUILD / "seq_order" / f"seq_order_{task}")
+        lines.append(f"seq_order_{task}: bounded, {reached} of {task_options(sby, task)[1]} cycles")
+    (BUILD / "seq_order" / "report.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
 
 
 def test_cmd_ring():
