@@ -32,6 +32,7 @@ for config in $CONFIGS; do
     "$RTL/seq/sm_seq_issue.v" \
     "$RTL/seq/sm_seq.v" \
     "$RTL/seq/sm_seq_chk.sv" \
+    "$RTL/seq/sm_seq_order_chk.sv" \
     "$ROOT/dv/unit/seq/tb_seq.sv" > "$out/build.log" 2>&1; then
     cat "$out/build.log"
     echo "build $config failed"

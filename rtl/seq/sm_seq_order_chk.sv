@@ -63,36 +63,36 @@ module sm_seq_order_chk #(
   localparam STREAMS = 5;
 
   // pass records
-  logic [    3:0] rec_slot    [PASSES];
-  logic [    2:0] rec_kind    [PASSES];
-  logic [   NS-1:0] rec_rd    [PASSES];
-  logic [   NS-1:0] rec_wr    [PASSES];
-  logic           rec_limb_rd [PASSES];
-  logic [    7:0] rec_rd_lo   [PASSES];
-  logic [    7:0] rec_rd_hi   [PASSES];
-  logic           rec_limb_wr [PASSES];
-  logic [    7:0] rec_wr_lo   [PASSES];
-  logic [    7:0] rec_wr_hi   [PASSES];
-  logic           rec_done    [PASSES];
-  logic [ IW-1:0] rec_count;
-  logic           tracking;
+  logic [   3:0] rec_slot         [ PASSES];
+  logic [   2:0] rec_kind         [ PASSES];
+  logic [NS-1:0] rec_rd           [ PASSES];
+  logic [NS-1:0] rec_wr           [ PASSES];
+  logic          rec_limb_rd      [ PASSES];
+  logic [   7:0] rec_rd_lo        [ PASSES];
+  logic [   7:0] rec_rd_hi        [ PASSES];
+  logic          rec_limb_wr      [ PASSES];
+  logic [   7:0] rec_wr_lo        [ PASSES];
+  logic [   7:0] rec_wr_hi        [ PASSES];
+  logic          rec_done         [ PASSES];
+  logic [IW-1:0] rec_count;
+  logic          tracking;
 
   // first writer of every slot and workspace limb, all ones for none yet
-  logic [ IW-1:0] first_slot_writer[NS];
-  logic [ IW-1:0] first_limb_writer[256];
+  logic [IW-1:0] first_slot_writer[     NS];
+  logic [IW-1:0] first_limb_writer[    256];
 
   // per unit stream: pass numbers in order, issued and completed counts;
   // transfers complete per slot
-  logic [ IW-1:0] stream_id   [STREAMS][PASSES];
-  logic [ IW-1:0] stream_app  [STREAMS];
-  logic [ IW-1:0] stream_iss  [STREAMS];
-  logic [ IW-1:0] stream_cmp  [STREAMS];
-  logic [ IW-1:0] load_id     [NS][PASSES];
-  logic [ IW-1:0] load_app    [NS];
-  logic [ IW-1:0] load_cmp    [NS];
-  logic [ IW-1:0] store_id    [NS][PASSES];
-  logic [ IW-1:0] store_app   [NS];
-  logic [ IW-1:0] store_cmp   [NS];
+  logic [IW-1:0] stream_id        [STREAMS] [PASSES];
+  logic [IW-1:0] stream_app       [STREAMS];
+  logic [IW-1:0] stream_iss       [STREAMS];
+  logic [IW-1:0] stream_cmp       [STREAMS];
+  logic [IW-1:0] load_id          [     NS] [PASSES];
+  logic [IW-1:0] load_app         [     NS];
+  logic [IW-1:0] load_cmp         [     NS];
+  logic [IW-1:0] store_id         [     NS] [PASSES];
+  logic [IW-1:0] store_app        [     NS];
+  logic [IW-1:0] store_cmp        [     NS];
 
   function automatic int f_stream(input [2:0] unit);
     case (unit)
@@ -171,7 +171,7 @@ module sm_seq_order_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n || cmd_fire) begin
       rec_count <= '0;
-      tracking <= rst_n;
+      tracking  <= rst_n;
       for (int u = 0; u < STREAMS; u++) begin
         stream_app[u] <= '0;
         stream_iss[u] <= '0;
@@ -188,18 +188,18 @@ module sm_seq_order_chk #(
     end else begin
       if (unit_abort) tracking <= 1'b0;
       if (pr_fire) begin
-        rec_slot[rec_count]    <= pr_slot;
-        rec_kind[rec_count]    <= pr_unit == UNIT_MAC ? {1'b0, pr_mac_op} : pr_col_kind;
-        rec_rd[rec_count]      <= pr_reads;
-        rec_wr[rec_count]      <= pr_wr_mask;
+        rec_slot[rec_count] <= pr_slot;
+        rec_kind[rec_count] <= pr_unit == UNIT_MAC ? {1'b0, pr_mac_op} : pr_col_kind;
+        rec_rd[rec_count] <= pr_reads;
+        rec_wr[rec_count] <= pr_wr_mask;
         rec_limb_rd[rec_count] <= pr_ws0 && (pr_unit == UNIT_LOAD || pr_unit == UNIT_COL);
-        rec_rd_lo[rec_count]   <= pr_lo0;
-        rec_rd_hi[rec_count]   <= pr_unit == UNIT_COL ? pr_hi0 : pr_lo0 + 8'd1;
+        rec_rd_lo[rec_count] <= pr_lo0;
+        rec_rd_hi[rec_count] <= pr_unit == UNIT_COL ? pr_hi0 : pr_lo0 + 8'd1;
         rec_limb_wr[rec_count] <= (pr_unit == UNIT_STORE && pr_ws0) ||
                                   (pr_unit == UNIT_COL && pr_ws1);
-        rec_wr_lo[rec_count]   <= pr_unit == UNIT_COL ? pr_lo1 : pr_lo0;
-        rec_wr_hi[rec_count]   <= pr_unit == UNIT_COL ? pr_hi1 : pr_lo0 + 8'd1;
-        rec_done[rec_count]    <= 1'b0;
+        rec_wr_lo[rec_count] <= pr_unit == UNIT_COL ? pr_lo1 : pr_lo0;
+        rec_wr_hi[rec_count] <= pr_unit == UNIT_COL ? pr_hi1 : pr_lo0 + 8'd1;
+        rec_done[rec_count] <= 1'b0;
         stream_id[f_stream(pr_unit)][stream_app[f_stream(pr_unit)]] <= rec_count;
         stream_app[f_stream(pr_unit)] <= stream_app[f_stream(pr_unit)] + 1'b1;
         if (pr_unit == UNIT_LOAD) begin
@@ -276,48 +276,73 @@ module sm_seq_order_chk #(
   a_capacity :
   assert property (@(posedge clk) disable iff (!rst_n) pr_fire |-> rec_count != '1);
 
+  // The scoreboard proof takes these record shapes and one write per
+  // workspace limb and command as given, so every simulated program checks them.
+  wire [NS-1:0] slot_bit = NS'(1) << pr_slot;
+  logic limb_rewritten;
+  always_comb begin
+    limb_rewritten = 1'b0;
+    for (int l = 0; l < 256; l++) begin
+      if (((pr_unit == UNIT_STORE && pr_ws0 && l == 32'(pr_lo0)) ||
+           (pr_unit == UNIT_COL && pr_ws1 && l >= 32'(pr_lo1) && l < 32'(pr_hi1))) &&
+          first_limb_writer[l] != '1) begin
+        limb_rewritten = 1'b1;
+      end
+    end
+  end
+
+  a_record_masks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tracking && pr_fire |->
+      (pr_unit == UNIT_NTT || pr_unit == UNIT_LOAD ? pr_wr_mask == slot_bit && pr_rd_mask == '0 :
+       pr_unit == UNIT_STORE ? pr_rd_mask == slot_bit && pr_wr_mask == '0 :
+       pr_unit == UNIT_COL ? pr_rd_mask == '0 && pr_wr_mask == '0 :
+       (pr_rd_mask & pr_wr_mask) == '0));
+  a_limb_written_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking && pr_fire |-> !limb_rewritten);
+
 endmodule
 
 bind sm_seq sm_seq_order_chk u_order_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cmd_valid    (cmd_valid),
-    .cmd_ready    (cmd_ready),
-    .running      (running),
-    .unit_abort   (unit_abort),
-    .pr_valid     (pr_valid),
-    .pr_ready     (pr_ready),
-    .pr_unit      (pr_unit),
-    .pr_slot      (pr_slot),
-    .pr_rd_mask   (pr_rd_mask),
-    .pr_wr_mask   (pr_wr_mask),
-    .pr_mac_op    (pr_mac_op),
-    .pr_mac_acc_in(pr_mac_acc_in),
-    .pr_col_kind  (pr_col_kind),
-    .pr_ws0       (pr_ws0),
-    .pr_lo0       (pr_lo0),
-    .pr_hi0       (pr_hi0),
-    .pr_ws1       (pr_ws1),
-    .pr_lo1       (pr_lo1),
-    .pr_hi1       (pr_hi1),
-    .x_valid      (x_valid),
-    .x_ready      (x_ready),
-    .x_write      (x_write),
-    .x_slot       (x_slot),
-    .x_rd_done    (x_rd_done),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cmd_valid     (cmd_valid),
+    .cmd_ready     (cmd_ready),
+    .running       (running),
+    .unit_abort    (unit_abort),
+    .pr_valid      (pr_valid),
+    .pr_ready      (pr_ready),
+    .pr_unit       (pr_unit),
+    .pr_slot       (pr_slot),
+    .pr_rd_mask    (pr_rd_mask),
+    .pr_wr_mask    (pr_wr_mask),
+    .pr_mac_op     (pr_mac_op),
+    .pr_mac_acc_in (pr_mac_acc_in),
+    .pr_col_kind   (pr_col_kind),
+    .pr_ws0        (pr_ws0),
+    .pr_lo0        (pr_lo0),
+    .pr_hi0        (pr_hi0),
+    .pr_ws1        (pr_ws1),
+    .pr_lo1        (pr_lo1),
+    .pr_hi1        (pr_hi1),
+    .x_valid       (x_valid),
+    .x_ready       (x_ready),
+    .x_write       (x_write),
+    .x_slot        (x_slot),
+    .x_rd_done     (x_rd_done),
     .x_rd_done_slot(x_rd_done_tag[3:0]),
-    .x_wr_done    (x_wr_done),
+    .x_wr_done     (x_wr_done),
     .x_wr_done_slot(x_wr_done_tag[3:0]),
-    .ntt_valid    (ntt_valid),
-    .ntt_ready    (ntt_ready),
-    .ntt_slot     (ntt_slot),
-    .ntt_done     (ntt_done),
-    .mac_valid    (mac_valid),
-    .mac_ready    (mac_ready),
-    .mac_op       (mac_op),
-    .mac_done     (mac_done),
-    .col_valid    (col_valid),
-    .col_ready    (col_ready),
-    .col_kind     (col_kind),
-    .col_done     (col_done)
+    .ntt_valid     (ntt_valid),
+    .ntt_ready     (ntt_ready),
+    .ntt_slot      (ntt_slot),
+    .ntt_done      (ntt_done),
+    .mac_valid     (mac_valid),
+    .mac_ready     (mac_ready),
+    .mac_op        (mac_op),
+    .mac_done      (mac_done),
+    .col_valid     (col_valid),
+    .col_ready     (col_ready),
+    .col_kind      (col_kind),
+    .col_done      (col_done)
 );
