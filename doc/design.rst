@@ -49,8 +49,8 @@ Unit        Submodules
 sm_cmd      ``sm_cmd_tables`` (sets, prime table, constant RAM),
             ``sm_cmd_ring`` (command and completion rings)
 sm_seq      ``sm_seq_expand`` with ``sm_seq_rom`` and ``sm_seq_decode``,
-            ``sm_seq_issue`` with five ``sm_seq_queue``, ``sm_seq_sb`` and
-            ``sm_seq_ready``
+            ``sm_seq_issue`` with five ``sm_seq_queue``, ``sm_seq_sb``,
+            ``sm_seq_ready``, ``sm_seq_xfer`` and ``sm_seq_retire``
 sm_dma      ``sm_dma_rd`` and ``sm_dma_wr``, each with two ``sm_dma_gen``,
             an ``sm_dma_arb``, an ``sm_dma_pool`` and an ``sm_dma_xtab``
 sm_spad     32 ``sm_ram_sp`` banks with one ``sm_spad_arb`` each
@@ -928,13 +928,15 @@ registered and kept until the unit takes the pass, which is safe because the
 counts it looks at only move towards completion. NTT and MAC heads read their
 p, mu, root (psi or psi^-1 by direction), N^-1, HALF_P and P_INV through
 prime-table port A when they load, the NTT head first. LOAD and STORE share DMA
-port 0 with a round robin that holds its choice until the transfer is accepted.
-They move whole limbs from word 0 and tag the transfer with
-``{store, 000, slot}``.
+port 0 in ``sm_seq_xfer``, with a round robin that holds its choice until the
+transfer is accepted. They move whole limbs from word 0 and tag the transfer
+with ``{store, 000, slot}``.
 
-Passes in flight are kept in three four-entry FIFOs (NTT, MAC, column) and
-retire in order on ``pass_done``. LOAD and STORE keep a busy bit per slot and
-retire by the slot in the completion tag.
+``sm_seq_retire`` keeps the passes in flight in three four-entry FIFOs (NTT,
+MAC, column), which retire in order on ``pass_done``. LOAD and STORE keep a
+busy bit per slot in ``sm_seq_xfer`` and retire by the slot in the completion
+tag. ``sm_seq_retire`` turns every completion into the writer and reader counts
+of the scoreboard and the ready-bit updates below.
 
 Scoreboard
 ~~~~~~~~~~

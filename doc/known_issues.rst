@@ -37,11 +37,20 @@ Targets not yet measured
 Verification
 ------------
 
-- The formal proofs of bank distinctness at N = 2^5 with four butterflies, of
-  no limb read before its producer has written it, and of no command lost or
-  duplicated are not yet part of ``make formal``. The matching concurrent
-  assertions run in every simulation (``sm_ntt_chk``, ``sm_seq_chk``,
-  ``sm_cmd_chk``).
+- The formal proof of bank distinctness at N = 2^5 with four butterflies is
+  not yet part of ``make formal``. The matching concurrent assertions run in
+  every simulation (``sm_ntt_chk``).
+- The read-before-write proof of ``make formal`` checks the whole of sm_seq to
+  40 cycles from reset, which is half of the smallest command (80 cycles for
+  MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about two
+  minutes on the 40th cycle and each further cycle costs about a quarter
+  more. Only the scoreboard and the ready bits are
+  proven unbounded, at a reduced size. The decoder's slot masks, the routing
+  of completions and the rest of every program are checked in simulation by
+  ``sm_seq_order_chk``.
+- The command-ring proof is of safety only (no entry skipped, repeated or
+  recorded out of order). That every pending entry is eventually recorded is
+  shown in simulation, not proven.
 - The 30 mutants of ``dv/mutants/mutants.tsv`` are drawn and committed, and
   ``make mutants`` runs them, but not yet in CI. 23 are killed by their unit
   benches, m28 is proved equivalent with eqy, and m09 and m30 are gone

@@ -82,8 +82,26 @@ Formal
 
 SymbiYosys proves the Barrett reducer's output range at 12-bit primes
 (``dv/formal/modmul``). The bank-distinctness proof at N = 2^5 with four
-butterflies, the read-before-write proof per workspace limb, and the
-no-lost-command proof are planned.
+butterflies is planned.
+
+The read-before-write proof (``dv/formal/seq_order``) has an unbounded part and
+a bounded part. The unbounded part proves the scoreboard and the workspace
+ready bits at a reduced size (two slots, 3-bit counters, four limbs) by
+k-induction, for any program and completions in any order. The bounded part
+checks the whole of sm_seq at ``LOGN_MAX`` = 12 and ``L_MAX`` = 2 to a depth of
+40 cycles from reset, which is half of the 80 cycles of the smallest command
+(MUL with l = k = dnum = 1), so the rest of every command is left to
+``sm_seq_order_chk`` in simulation.
+
+The no-lost-command proof (``dv/formal/cmd_ring``) is unbounded. It proves by
+k-induction on sm_cmd, at every ring size from 1 to 4096 entries, that every
+ring entry is fetched, handed to sm_seq and recorded exactly once and in ring
+order, across halt and RESUME, failed fetches, failed record writes and ring
+wrap. Its cover tasks run to 32 to 44 cycles.
+
+Both properties are also bound as concurrent SVA (``sm_seq_order_chk`` and
+``sm_cmd_ring_chk``) in the top-level testbench and in the sm_seq and sm_cmd
+unit benches.
 
 Cover points
 ------------
