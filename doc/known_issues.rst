@@ -48,6 +48,12 @@ Verification
   proven unbounded, at a reduced size. The decoder's slot masks, the routing
   of completions and the rest of every program are checked in simulation by
   ``sm_seq_order_chk``.
+- ``make formal`` does not meet its time of about 10 minutes on four cores.
+  The sequencer and command-ring proofs alone took 18 minutes 49 seconds with
+  ``JOBS=4`` on a shared machine, and the bounded ``slot_free`` and
+  ``limb_free`` tasks need 20 and 14 minutes of CPU time. Their depth was kept
+  at 40 cycles rather than cut to fit, because it is already less than one
+  command.
 - The command-ring proof is of safety only (no entry skipped, repeated or
   recorded out of order). That every pending entry is eventually recorded is
   shown in simulation, not proven.
