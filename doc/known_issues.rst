@@ -28,10 +28,23 @@ Targets not yet measured
 Verification
 ------------
 
-- The formal proofs of no limb read before its producer has written it, and of
-  no command lost or duplicated are not yet part of ``make formal``. The
-  matching concurrent assertions run in every simulation (``sm_seq_chk``,
-  ``sm_cmd_chk``).
+- The read-before-write proof of ``make formal`` checks the whole of sm_seq to
+  40 cycles from reset, which is half of the smallest command (80 cycles for
+  MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about two
+  minutes on the 40th cycle and each further cycle costs about a quarter
+  more. Only the scoreboard and the ready bits are
+  proven unbounded, at a reduced size. The decoder's slot masks, the routing
+  of completions and the rest of every program are checked in simulation by
+  ``sm_seq_order_chk``.
+- ``make formal`` does not meet its time of about 10 minutes on four cores.
+  The sequencer and command-ring proofs alone took 18 minutes 49 seconds with
+  ``JOBS=4`` on a shared machine, and the bounded ``slot_free`` and
+  ``limb_free`` tasks need 20 and 14 minutes of CPU time. Their depth was kept
+  at 40 cycles rather than cut to fit, because it is already less than one
+  command.
+- The command-ring proof is of safety only (no entry skipped, repeated or
+  recorded out of order). That every pending entry is eventually recorded is
+  shown in simulation, not proven.
 - sm_ntt does not finish a pass when a stage reads for fewer cycles than the
   twiddle warm-up, which happens below N = 2^6 with four butterflies (2^7 with
   eight, 2^8 with sixteen). sm_seq refuses these sizes. The bank proof at
