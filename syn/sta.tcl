@@ -71,7 +71,7 @@ proc path_start { pins } {
 # endpoint name with bit indices folded, which names the register and stage
 proc endpoint_group { name } {
   regsub -all {\[[0-9]+\]} $name {[*]} name
-  regsub {\$_[A-Z_]+_?/} $name {/} name
+  regsub {\$_[A-Z0-9_]+_?/} $name {/} name
   return $name
 }
 
