@@ -78,6 +78,24 @@ export SM_SUMMARY="$build/summary.txt"
 /usr/bin/time -v -o "$build/sta.time" sta -no_init -no_splash -exit "$root/syn/sta.tcl" \
   > "$build/sta.log" 2>&1 || { tail -40 "$build/sta.log"; echo "timing of $top failed"; exit 1; }
 
+# The report must hold the unit table, the worst slack and the path list,
+# with as many paths as asked for or as there are register groups.
+check_summary() {
+  local summary=$1 listed groups shown
+  grep -q '^unit  *cells  *area um2' "$summary" || { echo "no unit table in $summary"; return 1; }
+  grep -q '^total  *[0-9]' "$summary" || { echo "no total line in $summary"; return 1; }
+  grep -q '^worst setup slack -\?[0-9]* ps' "$summary" ||
+    { echo "no worst setup slack in $summary"; return 1; }
+  listed=$(sed -n 's/^worst path per register group, \([0-9]*\) of \([0-9]*\) groups.*/\1 \2/p' "$summary")
+  [ -n "$listed" ] || { echo "no path list in $summary"; return 1; }
+  read -r shown groups <<< "$listed"
+  [ "$shown" -eq "$(( paths < groups ? paths : groups ))" ] ||
+    { echo "path list in $summary holds $shown paths, expected $paths"; return 1; }
+  [ "$(sed -n '/^worst path per register group/,$p' "$summary" | tail -n +2 | grep -c -- ' -> ')" -eq "$shown" ] ||
+    { echo "path list in $summary is cut short"; return 1; }
+}
+check_summary "$build/summary.txt" || { echo "timing report of $top is incomplete"; exit 1; }
+
 # summary
 {
   echo "design $top, run $name, parameters:${top_params:- defaults}"

@@ -210,7 +210,8 @@ foreach unit [lsort [array names unit_group]] {
     $group_arrival($group) $group_count($group) $group_start($group) $group]
 }
 puts $out ""
-puts $out "worst path per register group (slack ps, arrival ps, endpoints, start -> end):"
+puts $out "worst path per register group, [llength $worst_groups] of [llength $groups] groups\
+  (slack ps, arrival ps, endpoints, start -> end):"
 foreach group $worst_groups {
   puts $out [format "%7.0f %7.0f %5d  %s -> %s" $group_slack($group) $group_arrival($group) \
     $group_count($group) $group_start($group) $group]
