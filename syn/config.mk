@@ -21,6 +21,12 @@ export SYNTH_HIERARCHICAL = 1
 export ABC_AREA ?= 0
 export ADDER_MAP_FILE :=
 
+# sm_spad keeps its per-bank request and read-data registers in arrays, which
+# Yosys collects as memories of two to four rows (up to 8,192 bits at the
+# default build). They are flops by design, so we raise the limit to that
+# size. Every RAM goes through sm_ram_sp and its macros.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # RAM macros behind sm_ram_sp
 SM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
             fakeram7_256x32 fakeram7_2048x39
