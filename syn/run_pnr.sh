@@ -1,17 +1,26 @@
 #!/usr/bin/env bash
 # Takes the reduced layout build (syn/pnr/config.mk) through ORFS to a routed
-# and reported design in build/syn/pnr.
+# and checked design in build/syn/pnr/<name>.
 #
-#   syn/run_pnr.sh              synthesis through the final report
-#   syn/run_pnr.sh route        stop after detailed routing
+#   syn/run_pnr.sh                   whole sm_top through the final report
+#   syn/run_pnr.sh -t sm_ntt         one unit of the reduced build
+#   syn/run_pnr.sh -t sm_ntt route   stop after detailed routing
 #
 # ORFS restarts from the last finished stage, so a second call resumes.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+top=sm_top
+while getopts "t:" opt; do
+  case $opt in
+    t) top=$OPTARG ;;
+    *) sed -n '2,9p' "$0"; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
 target=${1:-finish}
-name=sm_top_pnr
-build="$root/build/syn/pnr"
+name=${top}_pnr
+build="$root/build/syn/pnr/$name"
 lists=(rtl/sm_top.f)
 mkdir -p "$build"
 
@@ -21,22 +30,20 @@ if [ -f "$build/results/asap7/$name/base/1_2_yosys.v" ]; then
 else
   prepare_sources
 fi
+export SM_TOP=$top
 export SM_NICKNAME=$name
 
 orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk"
   WORK_HOME="$build" FLOW_VARIANT=base)
 
-echo "layout of $name to $target in $build"
+echo "layout of $top to $target in $build"
 /usr/bin/time -v -o "$build/$target.time" "${orfs[@]}" "$target" > "$build/$target.log" 2>&1 ||
-  { tail -40 "$build/$target.log"; echo "layout stopped before $target"; exit 1; }
+  { tail -40 "$build/$target.log"; echo "layout of $top stopped before $target"; exit 1; }
 
 logs="$build/logs/asap7/$name/base"
 reports="$build/reports/asap7/$name/base"
 echo "$target reached: $(wall_time "$build/$target.time") wall, $(peak_memory "$build/$target.time") peak"
 grep -H "Elapsed time" "$logs"/*.log > "$build/stage_times.txt" || true
-if [ -f "$logs/5_2_route.log" ]; then
-  grep -h -i "violations\|unrouted\|overflow" "$logs/5_2_route.log" | tail -5
-fi
-if [ -f "$reports/6_finish.rpt" ]; then
-  grep -h -A2 "report_wns\|report_tns\|report_worst_slack" "$reports/6_finish.rpt" | head -20
+if [ "$target" = finish ]; then
+  python3 "$root/syn/pnr/check.py" "$logs" "$reports" | tee "$build/check.txt"
 fi

@@ -13,3 +13,6 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# per-corner slack, cell count and unrouted nets for syn/pnr/check.py
+export POST_FINAL_REPORT_TCL = $(SM_ROOT)/syn/pnr/signoff.tcl
