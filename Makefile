@@ -19,7 +19,7 @@ G_axi128      := AXI_DATA_W=128
 vl_g    = $(foreach g,$(G_$(1)),-G$(g))
 slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
-.PHONY: all lint lint-format format elab test test-unit test-top formal e2e util synth pnr mutants clean ci
+.PHONY: all lint lint-format format elab test test-unit test-top formal e2e util synth pnr gls mutants clean ci
 
 all: lint elab test
 
@@ -67,10 +67,19 @@ e2e:
 	cd dv/tests && JOBS=$(JOBS) $(PYTHON) run_e2e.py
 
 synth:
-	syn/run_synth.sh
+	syn/run_synth.sh -p 10
+
+# The reduced build is past 40,000 cells, so it is laid out one unit at a
+# time from the same configuration and SDC. Every unit runs, and any failure
+# fails the target.
+PNR_UNITS ?= sm_cmd sm_dma sm_spad sm_seq sm_ntt sm_mac sm_bconv
 
 pnr:
-	syn/run_pnr.sh
+	@failed=; for unit in $(PNR_UNITS); do syn/run_pnr.sh -t $$unit || failed="$$failed $$unit"; done; \
+	  [ -z "$$failed" ] || { echo "layout failed:$$failed"; exit 1; }
+
+gls:
+	dv/gls/run.sh
 
 mutants:
 	$(PYTHON) dv/mutants/run.py
