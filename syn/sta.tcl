@@ -71,7 +71,7 @@ proc path_start { pins } {
 # endpoint name with bit indices folded, which names the register and stage
 proc endpoint_group { name } {
   regsub -all {\[[0-9]+\]} $name {[*]} name
-  regsub {\$_[A-Z_]+_?/} $name {/} name
+  regsub {\$_[A-Z0-9_]+_?/} $name {/} name
   return $name
 }
 
@@ -210,7 +210,8 @@ foreach unit [lsort [array names unit_group]] {
     $group_arrival($group) $group_count($group) $group_start($group) $group]
 }
 puts $out ""
-puts $out "worst path per register group (slack ps, arrival ps, endpoints, start -> end):"
+puts $out "worst path per register group, [llength $worst_groups] of [llength $groups] groups\
+  (slack ps, arrival ps, endpoints, start -> end):"
 foreach group $worst_groups {
   puts $out [format "%7.0f %7.0f %5d  %s -> %s" $group_slack($group) $group_arrival($group) \
     $group_count($group) $group_start($group) $group]
