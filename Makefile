@@ -16,10 +16,17 @@ G_logn13      := LOGN_MAX=13
 G_l2          := L_MAX=2
 G_axi128      := AXI_DATA_W=128
 
+# coverage build: make test COVERAGE=1 keeps its data, make coverage reports
+COVERAGE  ?=
+COV_BUILD := $(abspath $(BUILD))/cov
+COV_FLAGS := --coverage-line --coverage-user
+COV_ENV    = SM_BUILD=$(COV_BUILD) SM_VERILATOR_FLAGS="$(COV_FLAGS)"
+COV_REPORT = $(PYTHON) dv/cover/report.py --build $(COV_BUILD) --flags "$(COV_FLAGS)"
+
 vl_g    = $(foreach g,$(G_$(1)),-G$(g))
 slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
-.PHONY: all lint lint-format format elab test test-unit test-top formal e2e util synth pnr mutants clean ci
+.PHONY: all lint lint-format format elab test test-unit test-top coverage formal e2e util synth pnr mutants clean ci
 
 all: lint elab test
 
@@ -48,8 +55,22 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
+ifeq ($(COVERAGE),1)
+test:
+	@mkdir -p $(COV_BUILD)
+	@rm -f $(COV_BUILD)/suite.stamp
+	@find $(COV_BUILD) -name '*.cov.dat' -delete
+	$(COV_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) dv/tests; \
+	  status=$$?; $(COV_REPORT) --stamp $$status; exit $$status
+else
 test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) dv/tests
+endif
+
+# reuses the data of a make test COVERAGE=1 run of the same sources, else runs it
+coverage:
+	@$(COV_REPORT) --check-fresh || $(MAKE) --no-print-directory test COVERAGE=1 || true
+	$(COV_REPORT)
 
 test-unit:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests -k unit

@@ -3,14 +3,16 @@
 import fcntl
 import hashlib
 import json
+import os
 import pathlib
 import resource
+import shlex
 import subprocess
 
 import pytest
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build"
+BUILD = pathlib.Path(os.environ.get("SM_BUILD", ROOT / "build")).resolve()
 CASE_SPECS = ROOT / "dv" / "tests" / "cases"
 
 # parameter builds of tb_top: BUTTERFLIES, LOGN_MAX, L_MAX, AXI_DATA_W
@@ -27,6 +29,7 @@ BUILDS = {
 }
 
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2"]
+VERILATOR += shlex.split(os.environ.get("SM_VERILATOR_FLAGS", ""))
 
 
 def pytest_addoption(parser):
@@ -46,6 +49,10 @@ def _no_core_dumps():
 
 def run_logged(command, log, timeout, cwd=ROOT):
     """Runs command with its output in log and returns (returncode, output)."""
+    # each simulation writes its own coverage file next to its log
+    if pathlib.Path(str(command[0])).name.startswith("V"):
+        data = pathlib.Path(log).with_suffix(".cov.dat")
+        command = list(command) + [f"+verilator+coverage+file+{data}"]
     with open(log, "w") as handle:
         handle.write(" ".join(str(part) for part in command) + "\n")
         handle.flush()

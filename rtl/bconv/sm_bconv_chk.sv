@@ -148,6 +148,45 @@ module sm_bconv_chk #(
   c_back_to_back :
   cover property (pass_done ##[1:20] (pass_valid && pass_ready));
 
+
+  // test plan cover points
+  localparam LANES = BUTTERFLIES / 4;
+  localparam [63:0] HALF = 64'h8000_0000_0000_0000;
+  localparam [63:0] TIE_BAND = 64'd32;
+  localparam [63:0] NEAR_BAND = 64'd16384;
+
+  // The fraction of S in SCALE_A. An exact half cannot occur because q is
+  // odd, so the tie is S within its own error bound (2^-59) of one half.
+  reg scale_tie;
+  reg scale_above;
+  reg scale_below;
+  integer lane;
+  always @* begin
+    scale_tie   = 1'b0;
+    scale_above = 1'b0;
+    scale_below = 1'b0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (sm_bconv.u_in.s_lo_reg[lane*64+:64] - (HALF - TIE_BAND) < 2 * TIE_BAND) begin
+        scale_tie = 1'b1;
+      end
+      if (sm_bconv.u_in.s_lo_reg[lane*64+:64] - HALF < NEAR_BAND) begin
+        scale_above = 1'b1;
+      end
+      if (HALF - sm_bconv.u_in.s_lo_reg[lane*64+:64] - 64'd1 < NEAR_BAND) begin
+        scale_below = 1'b1;
+      end
+    end
+  end
+
+  wire scale_done = sm_bconv.u_in.s_done_reg && sm_bconv.u_in.cfg_raw && sm_bconv.u_in.cfg_round;
+
+  c_scale_half_tie :
+  cover property (scale_done && scale_tie);
+  c_scale_half_above :
+  cover property (scale_done && scale_above);
+  c_scale_half_below :
+  cover property (scale_done && scale_below);
+
 endmodule
 
 bind sm_bconv sm_bconv_chk #(

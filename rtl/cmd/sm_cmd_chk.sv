@@ -200,6 +200,16 @@ module sm_cmd_chk #(
   c_halt :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(halted));
 
+
+  // test plan cover points
+  c_halt_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(halted) && active);
+  c_resume_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(halted) && active && !fatal);
+  c_table_write_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b10 && active && !halted);
+
 endmodule
 
 bind sm_cmd sm_cmd_chk #(

@@ -243,6 +243,17 @@ module sm_dma_chk #(
   c_offer_abort :
   cover property (abort && (x_valid != 2'b00));
 
+
+  // test plan cover points
+  c_reset_mid_traffic :
+  cover property (disable iff (1'b0) rst_n && rd_ids_busy != '0 && wr_ids_busy != '0 ##1 !rst_n);
+  c_desc_page_end :
+  cover property (d_rd_valid && d_rd_ready && (&sm_dma.d_rd_addr[11:6]));
+  c_record_page_end :
+  cover property (d_wr_valid && d_wr_ready && (&sm_dma.d_wr_addr[11:5]));
+  c_spad_hold_last_word :
+  cover property (spin_req_valid && !spin_req_ready && sm_dma.u_rd.spin_last);
+
 endmodule
 
 bind sm_dma sm_dma_chk #(

@@ -468,6 +468,88 @@ module sm_seq_chk #(
   c_done_during_abort :
   cover property (@(posedge clk) disable iff (!rst_n) unit_abort && (x_rd_done || x_wr_done));
 
+
+  // test plan cover points
+  localparam [31:0] PRIME_HIGH_MIN = 32'h7ffc_0000;
+  localparam [31:0] PRIME_LOW_12 = 32'h4000_2001;
+  localparam [31:0] PRIME_LOW_13 = 32'h4002_0001;
+  localparam [7:0] OPCODE_MUL_RELIN = 8'd2;
+  localparam [4:0] KEY_PASSES = 5'd2;
+
+  wire key_fire = mac_fire && mac_op == MAC_KEYIP;
+  wire [8:0] key_limbs = 9'(sm_seq.dnum_reg) * (9'(prm_l) + 9'(prm_alpha)) * 9'(KEY_PASSES);
+  wire [AW-1:0] key_base = sm_seq.addr_key_reg;
+  wire [AW-1:0] key_end = key_base + (AW'(key_limbs) << (logn + 5'd2));
+  wire key_read = x_fire && !x_write && x_addr >= key_base && x_addr < key_end;
+  reg [8:0] key_reads_reg;
+  reg last_read_key_reg;
+  reg [2:0] last_set_reg;
+  reg last_relin_reg;
+  reg [7:0] since_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || cmd_fire) begin
+      key_reads_reg     <= 9'd0;
+      last_read_key_reg <= 1'b0;
+    end else if (x_fire && !x_write) begin
+      key_reads_reg     <= key_reads_reg + 9'(key_read);
+      last_read_key_reg <= key_read;
+    end
+  end
+
+  // commands accepted soon after a done record count as back to back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_done_reg <= 8'hff;
+      last_set_reg   <= 3'd0;
+      last_relin_reg <= 1'b0;
+    end else if (cpl_fire && cpl_status == ST_DONE) begin
+      since_done_reg <= 8'd0;
+      last_set_reg   <= sm_seq.set_reg;
+      last_relin_reg <= sm_seq.is_relin;
+    end else if (since_done_reg != 8'hff) begin
+      since_done_reg <= since_done_reg + 8'd1;
+    end
+  end
+
+  wire back_to_back = cmd_fire && since_done_reg < 8'd64;
+
+  c_prime_high :
+  cover property (@(posedge clk) disable iff (!rst_n) ntt_fire && ntt_p >= PRIME_HIGH_MIN);
+  c_prime_low :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ntt_fire && ntt_p == (logn == 5'd12 ? PRIME_LOW_12 : PRIME_LOW_13));
+  c_keyip_l1 :
+  cover property (@(posedge clk) disable iff (!rst_n) key_fire && prm_l == 4'd1);
+  c_keyip_dnum1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    key_fire && prm_l > 4'd1 && prm_alpha == prm_l);
+  c_keyip_dnum_l :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    key_fire && prm_l > 4'd1 && prm_alpha == 4'd1);
+  c_set_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    back_to_back && sm_seq.cmd_set != last_set_reg);
+  c_relin_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    back_to_back && last_relin_reg && sm_seq.cmd_opcode == OPCODE_MUL_RELIN);
+  c_slverr_key_fetch :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      dma_err_valid
+  ) && sm_seq.is_relin && last_read_key_reg && key_reads_reg > 9'd1 && key_reads_reg < key_limbs);
+  c_ws_load_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_issue.ld_head_valid && u_issue.ld_head[u_issue.X_WS] && !u_issue.ready_one_ok);
+  c_ws_column_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_issue.col_head_valid && u_issue.col_head[u_issue.C_WS0] && !u_issue.ready_range_ok);
+  c_modup_short_digit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    col_fire && col_kind == COL_MODUP && digit_extra != 4'd0 &&
+    4'(col_digit) == sm_seq.dnum_reg - 4'd1);
+  c_abort_units_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(unit_abort) && !ntt_idle && !col_idle);
+
 endmodule
 
 bind sm_seq sm_seq_chk #(

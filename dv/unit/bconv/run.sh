@@ -5,7 +5,7 @@ set -u
 
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 HERE=$ROOT/dv/unit/bconv
-BUILD=$ROOT/build/unit_bconv
+BUILD=${SM_BUILD:-$ROOT/build}/unit_bconv
 RTL=$ROOT/rtl
 MODE=${1:-full}
 
@@ -24,7 +24,7 @@ build() {
   name=$1
   shift
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -O2 -CFLAGS -O1 -j 2 -I"$RTL" -Mdir "$BUILD/obj_$name" -o tb "$@" \
+      -O2 -CFLAGS -O1 -j 2 -I"$RTL" -Mdir "$BUILD/obj_$name" -o tb "$@" ${SM_VERILATOR_FLAGS:-} \
       $SOURCES "$CHECKER" "$HERE/tb_bconv.sv" --top-module tb_bconv \
       > "$BUILD/build_$name.log" 2>&1; then
     echo "build $name failed, see $BUILD/build_$name.log"
@@ -42,7 +42,8 @@ run() {
   seed=$3
   shift 3
   log="$BUILD/run_${name}_${scen}_$seed.log"
-  "$BUILD/obj_$name/tb" +vec="$BUILD/vec/$scen" +seed="$seed" "$@" > "$log" 2>&1
+  "$BUILD/obj_$name/tb" +vec="$BUILD/vec/$scen" +seed="$seed" "$@" \
+    +verilator+coverage+file+"${log%.log}.cov.dat" > "$log" 2>&1
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
   if [ -z "$line" ]; then
     echo "$name/$scen seed $seed: no result, see $log"

@@ -3,7 +3,7 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="${BUILD:-$root/build}/unit_cmd"
+build="${SM_BUILD:-${BUILD:-$root/build}}/unit_cmd"
 seeds=${SEEDS:-"1 2 3"}
 mkdir -p "$build"
 cd "$root"
@@ -22,7 +22,7 @@ for config in "${configs[@]}"; do
 
   # The bench compares everything through one 256-bit helper and relies on
   # zero extension, so WIDTHEXPAND is off for the bench build only.
-  if ! verilator --binary --timing --assert -Wno-WIDTHEXPAND -j 2 \
+  if ! verilator --binary --timing --assert -Wno-WIDTHEXPAND -j 2 ${SM_VERILATOR_FLAGS:-} \
     --top-module tb_cmd -Mdir "$obj" -o tb_cmd \
     -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" -GL_MAX="$l_max" \
     -GAXI_DATA_W="$data_w" -GAXI_ADDR_W="$addr_w" \
@@ -41,7 +41,8 @@ for config in "${configs[@]}"; do
       --butterflies "$butterflies" --logn-max "$logn_max" --l-max "$l_max" \
       --data-w "$data_w" --addr-w "$addr_w"
     log="$vec/sim.log"
-    if "$obj/tb_cmd" +vec="$vec" +verilator+seed+"$seed" >"$log" 2>&1; then
+    if "$obj/tb_cmd" +vec="$vec" +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$vec/sim.cov.dat" >"$log" 2>&1; then
       status=0
     else
       status=$?

@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 seed=${1:-1}
-build=build/unit_dma
+build=${SM_BUILD:-build}/unit_dma
 mkdir -p "$build"
 
 rtl="rtl/common/sm_fifo.v rtl/common/sm_ram_sp.v rtl/dma/sm_dma_pool.v
@@ -16,14 +16,14 @@ fail=0
 for width in 256 128; do
   obj=$build/w$width
   log=$build/w$width.log
-  if ! verilator --binary --timing --assert -O2 -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -O2 -j 2 -Wno-fatal -Wno-lint -Wno-style ${SM_VERILATOR_FLAGS:-} \
       +incdir+rtl -GAXI_DATA_W=$width --top-module tb_dma --Mdir "$obj" -o tb_dma \
       $rtl $bench >"$build/w$width.build.log" 2>&1; then
     echo "build failed at AXI_DATA_W=$width, see $build/w$width.build.log"
     fail=$((fail + 1))
     continue
   fi
-  "$obj/tb_dma" +seed=$seed >"$log" 2>&1
+  "$obj/tb_dma" +seed=$seed +verilator+coverage+file+"$build/w$width.cov.dat" >"$log" 2>&1
   status=$?
   grep -E '^(PASS|FAIL)|rate|transfers|interleaved|cut short|tb:|mem:|spad:|Assertion|sm_dma_chk' "$log" | head -60
   p=$(grep -c '^PASS' "$log")

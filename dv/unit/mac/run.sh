@@ -4,7 +4,7 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build=$root/build/unit_mac
+build=${SM_BUILD:-$root/build}/unit_mac
 seeds=${SEEDS:-"1 2 3"}
 configs=${CONFIGS:-"16:14 8:13 4:12"}
 spad_configs=${SPAD_CONFIGS:-"16:14"}
@@ -44,7 +44,7 @@ run_bench() {
   local logn_max=${config##*:}
   local dir=$build/${name}_b${butterflies}_l${logn_max}
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" \
+      -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" ${SM_VERILATOR_FLAGS:-} \
       --top-module "$top" -Mdir "$dir" -j 2 "$@" > "$dir.build.log" 2>&1; then
     echo "$name build failed: BUTTERFLIES=$butterflies LOGN_MAX=$logn_max (see $dir.build.log)"
     failed=$((failed + 1))
@@ -53,7 +53,8 @@ run_bench() {
   local seed log status line p f
   for seed in $seeds; do
     log=$dir/seed$seed.log
-    "$dir/V$top" +seed="$seed" +vectors="$build/vectors$seed.hex" > "$log" 2>&1
+    "$dir/V$top" +seed="$seed" +vectors="$build/vectors$seed.hex" \
+      +verilator+coverage+file+"$dir/seed$seed.cov.dat" > "$log" 2>&1
     status=$?
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
     if [ $status -ne 0 ] || [ -z "$line" ]; then

@@ -3,7 +3,7 @@
 set -u
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
-build="${BUILD:-$root/build}/unit_ntt"
+build="${SM_BUILD:-${BUILD:-$root/build}}/unit_ntt"
 mkdir -p "$build"
 
 # BUTTERFLIES LOGN_MAX SEED
@@ -29,7 +29,7 @@ for config in $configs; do
     continue
   fi
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -O2 --x-assign unique --x-initial unique \
+      -O2 --x-assign unique --x-initial unique ${SM_VERILATOR_FLAGS:-} \
       -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
       -I"$root/rtl" --top-module tb_ntt \
       -GBUTTERFLIES="$bf" -GLOGN_MAX="$lmax" -GSEED="$seed" \
@@ -41,7 +41,8 @@ for config in $configs; do
     total_fail=$((total_fail + 1))
     continue
   fi
-  "$dir/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1
+  "$dir/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$dir/run.cov.dat" >"$dir/run.log" 2>&1
   status=$?
   grep -v -e "^pass " -e "^- " "$dir/run.log" | tail -12
   # cycles of one back-to-back pass per direction and size

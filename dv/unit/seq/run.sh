@@ -2,6 +2,7 @@
 # Build and run the sm_seq unit bench on two builds; prints "N passed, M failed".
 set -e
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+BUILD=${SM_BUILD:+$SM_BUILD/unit_seq}
 BUILD=${BUILD:-$ROOT/build/unit_seq}
 RTL=${RTL:-$ROOT/rtl}
 SEEDS=${SEEDS:-"1 2 3"}
@@ -17,7 +18,7 @@ for config in $CONFIGS; do
   mkdir -p "$out"
   python3 "$ROOT/dv/unit/seq/gen.py" "$out/cases" --logn-max "$logn_max" --l-max "$l_max"
 
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${SM_VERILATOR_FLAGS:-} \
     --top-module tb_seq -GLOGN_MAX="$logn_max" -GL_MAX="$l_max" \
     -Mdir "$out/obj" -o tb_seq -I"$RTL" \
     "$RTL/common/sm_fifo.v" \
@@ -40,7 +41,8 @@ for config in $CONFIGS; do
   for name in $(cat "$out/cases/cases.txt"); do
     for seed in $SEEDS; do
       log="$out/$name.$seed.log"
-      timeout 600 "$out/obj/tb_seq" +case="$out/cases/$name" +seed="$seed" > "$log" 2>&1 || true
+      timeout 600 "$out/obj/tb_seq" +case="$out/cases/$name" +seed="$seed" \
+        +verilator+coverage+file+"${log%.log}.cov.dat" > "$log" 2>&1 || true
       result=$(grep '^RESULT ' "$log" | tail -n 1)
       if [ -z "$result" ]; then
         echo "$config $name seed $seed: no result (see $log)"
@@ -61,7 +63,8 @@ done
 perf_case="$BUILD/14_8/cases/relin_l8_d2_k10"
 if [ -d "$perf_case" ]; then
   log="$BUILD/14_8/perf.log"
-  timeout 900 "$BUILD/14_8/obj/tb_seq" +case="$perf_case" +seed=1 +perf > "$log" 2>&1 || true
+  timeout 900 "$BUILD/14_8/obj/tb_seq" +case="$perf_case" +seed=1 +perf \
+    +verilator+coverage+file+"${log%.log}.cov.dat" > "$log" 2>&1 || true
   grep '^PERF' "$log" || true
   if grep -q '^RESULT 1 0' "$log"; then
     passed=$((passed + 1))

@@ -3,7 +3,7 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build=$root/build/unit_spad
+build=${SM_BUILD:-$root/build}/unit_spad
 seeds=${SEEDS:-"1 2 3"}
 configs=${CONFIGS:-"16:14 8:13 4:12"}
 mkdir -p "$build"
@@ -25,7 +25,7 @@ for config in $configs; do
   logn_max=${config##*:}
   dir=$build/b${butterflies}_l${logn_max}
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" \
+      -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" ${SM_VERILATOR_FLAGS:-} \
       --top-module tb_spad -Mdir "$dir" -j 2 "${sources[@]}" > "$dir.build.log" 2>&1; then
     echo "build failed: BUTTERFLIES=$butterflies LOGN_MAX=$logn_max (see $dir.build.log)"
     failed=$((failed + 1))
@@ -33,7 +33,7 @@ for config in $configs; do
   fi
   for seed in $seeds; do
     log=$dir/seed$seed.log
-    "$dir/Vtb_spad" +seed="$seed" > "$log" 2>&1
+    "$dir/Vtb_spad" +seed="$seed" +verilator+coverage+file+"$dir/seed$seed.cov.dat" > "$log" 2>&1
     status=$?
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
     if [ $status -ne 0 ] || [ -z "$line" ]; then
