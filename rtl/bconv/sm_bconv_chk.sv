@@ -187,6 +187,31 @@ module sm_bconv_chk #(
   c_scale_half_below :
   cover property (scale_done && scale_below);
 
+
+
+  // fraction estimate v at zero and at its largest value, the input count
+  localparam V_W = 36;
+  reg estimate_zero;
+  reg estimate_max;
+  integer group;
+  always @* begin
+    estimate_zero = 1'b0;
+    estimate_max  = 1'b0;
+    for (group = 0; group < LANES; group = group + 1) begin
+      if (sm_bconv.u_in.v_next[group*V_W+:V_W] == '0) begin
+        estimate_zero = 1'b1;
+      end
+      if (sm_bconv.u_in.v_next[group*V_W+:V_W] == V_W'(sm_bconv.u_in.cfg_n)) begin
+        estimate_max = 1'b1;
+      end
+    end
+  end
+
+  c_estimate_zero :
+  cover property (sm_bconv.u_in.s_done_reg && estimate_zero);
+  c_estimate_max :
+  cover property (sm_bconv.u_in.s_done_reg && estimate_max);
+
 endmodule
 
 bind sm_bconv sm_bconv_chk #(

@@ -210,6 +210,16 @@ module sm_cmd_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
     s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b10 && active && !halted);
 
+
+  c_cmd_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) sm_cmd.u_ring.head_index == '0 && $past(
+      sm_cmd.u_ring.head_index
+  ) != '0);
+  c_cpl_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) sm_cmd.u_ring.tail_index == '0 && $past(
+      sm_cmd.u_ring.tail_index
+  ) != '0);
+
 endmodule
 
 bind sm_cmd sm_cmd_chk #(

@@ -254,6 +254,39 @@ module sm_dma_chk #(
   c_spad_hold_last_word :
   cover property (spin_req_valid && !spin_req_ready && sm_dma.u_rd.spin_last);
 
+
+
+  // read beats of two IDs interleaved, and an ID taken again right after release
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  reg [AXI_ID_W-1:0] beat_id_reg;
+  reg beat_open_reg;
+  reg [AXI_ID_W-1:0] freed_id_reg;
+  reg [3:0] since_free_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_open_reg  <= 1'b0;
+      since_free_reg <= 4'hf;
+    end else begin
+      if (r_fire) begin
+        beat_id_reg   <= m_axi_rid;
+        beat_open_reg <= !sm_dma.m_axi_rlast;
+      end
+      if (r_fire && sm_dma.m_axi_rlast) begin
+        freed_id_reg   <= m_axi_rid;
+        since_free_reg <= 4'd0;
+      end else if (since_free_reg != 4'hf) begin
+        since_free_reg <= since_free_reg + 4'd1;
+      end
+    end
+  end
+
+  c_read_interleave :
+  cover property (r_fire && beat_open_reg && m_axi_rid != beat_id_reg);
+  c_read_id_reuse :
+  cover property (m_axi_arvalid && m_axi_arready && since_free_reg != 4'hf &&
+    m_axi_arid == freed_id_reg);
+
 endmodule
 
 bind sm_dma sm_dma_chk #(

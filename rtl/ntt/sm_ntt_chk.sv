@@ -169,10 +169,10 @@ module sm_ntt_chk #(
 
   // test plan cover points
   wire barrett_valid = sm_ntt.u_datapath.g_unit[0].u_butterfly.u_mul.u_red.s4_valid_reg;
-  wire [63:0] barrett_r2 = 64'($signed(sm_ntt.u_datapath.g_unit[0].u_butterfly.u_mul.u_red.s4_r2));
+  wire barrett_r2_negative = $signed(sm_ntt.u_datapath.g_unit[0].u_butterfly.u_mul.u_red.s4_r2) < 0;
 
   c_barrett_minus_2p :
-  cover property (@(posedge clk) disable iff (!rst_n) barrett_valid && !barrett_r2[63]);
+  cover property (@(posedge clk) disable iff (!rst_n) barrett_valid && !barrett_r2_negative);
 
 endmodule
 

@@ -550,6 +550,72 @@ module sm_seq_chk #(
   c_abort_units_busy :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(unit_abort) && !ntt_idle && !col_idle);
 
+
+  localparam [7:0] OPCODE_MUL = 8'd1;
+  localparam [1:0] ST_AXI_ERROR = 2'd1;
+  localparam [1:0] ST_BAD_PARAM = 2'd2;
+  localparam [3:0] STATE_CHECK = 4'd2;
+  localparam [3:0] STATE_CHECK_P = 4'd4;
+
+  // validation rules in the order of the specification
+  wire [8:0] rules_first = {
+    sm_seq.bad_opcode,
+    !sm_seq.set_valid_reg,
+    sm_seq.bad_logn,
+    sm_seq.bad_l,
+    sm_seq.bad_dnum,
+    sm_seq.bad_k,
+    sm_seq.bad_t,
+    sm_seq.bad_runs,
+    sm_seq.bad_align
+  };
+  wire p_run_bad = sm_seq.p_end > 6'(sm_seq.ENTRIES);
+  wire directory_bad = sm_seq.dir_end > 14'(sm_seq.CONST_DEPTH);
+  wire check_first = sm_seq.state_reg == STATE_CHECK;
+  wire check_second = sm_seq.state_reg == STATE_CHECK_P;
+
+  c_op_mul :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_fire && sm_seq.cmd_opcode == OPCODE_MUL);
+  c_op_mul_relin :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cmd_fire && sm_seq.cmd_opcode == OPCODE_MUL_RELIN);
+  c_status_done :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_DONE);
+  c_status_axi_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_AXI_ERROR);
+  c_status_bad_param :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_BAD_PARAM);
+  c_bad_opcode :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h100);
+  c_bad_set_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h080);
+  c_bad_logn :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h040);
+  c_bad_l :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h020);
+  c_bad_dnum :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h010);
+  c_bad_k :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h008);
+  c_bad_t :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h004);
+  c_bad_run :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h002);
+  c_bad_align :
+  cover property (@(posedge clk) disable iff (!rst_n) check_first && rules_first == 9'h001);
+  c_bad_p_run :
+  cover property (@(posedge clk) disable iff (!rst_n) check_second && p_run_bad && !directory_bad);
+  c_bad_directory :
+  cover property (@(posedge clk) disable iff (!rst_n) check_second && directory_bad && !p_run_bad);
+  c_keyip_one_digit :
+  cover property (@(posedge clk) disable iff (!rst_n) key_fire && mac_ndig == 2'd1 && !mac_acc_in);
+  c_keyip_one_digit_acc :
+  cover property (@(posedge clk) disable iff (!rst_n) key_fire && mac_ndig == 2'd1 && mac_acc_in);
+  c_keyip_two_digits :
+  cover property (@(posedge clk) disable iff (!rst_n) key_fire && mac_ndig == 2'd2 && !mac_acc_in);
+  c_keyip_two_digits_acc :
+  cover property (@(posedge clk) disable iff (!rst_n) key_fire && mac_ndig == 2'd2 && mac_acc_in);
+
 endmodule
 
 bind sm_seq sm_seq_chk #(

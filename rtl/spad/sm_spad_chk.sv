@@ -128,6 +128,11 @@ module sm_spad_chk #(
   // next pass once the previous pass's writes are out (sm_ntt_chk checks it),
   // and the bank of each access is taken from ntt_slot in its own cycle.
 
+
+  // test plan cover points
+  c_ntt_own_client_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) ntt_own && (|(c_req_valid & ~c_req_ready)));
+
 endmodule
 
 bind sm_spad sm_spad_chk #(
