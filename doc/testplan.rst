@@ -85,16 +85,168 @@ SymbiYosys proves the Barrett reducer's output range at 12-bit primes
 butterflies, the read-before-write proof per workspace limb, and the
 no-lost-command proof are planned.
 
+Coverage
+--------
+
+``make coverage`` reports Verilator line and branch coverage of ``rtl/``
+(the bound checkers excluded) over the unit benches and the top-level tests,
+merged with ``verilator_coverage``, file by file. The goal is 90 % of lines and
+90 % of branches. A branch is one arm of an ``if``, ``case`` or ``?:``. A line
+that no test reaches gets a test, and it is excluded only when it cannot be
+reached. Every exclusion is listed, with its reason, in ``dv/cover/exclusions``.
+
+The suite is simulated once. ``make test COVERAGE=1`` builds every bench with
+``--coverage-line --coverage-user`` into ``build/cov`` and keeps one data file
+per simulation, and ``make coverage`` merges and reports them. When the data are
+missing, come from other sources or from a failed run, ``make coverage`` runs
+the suite itself first. The target fails on a figure below its goal, a cover
+point that is never hit, a listed cover point missing from the data, an unused
+exclusion, or a data line it cannot parse.
+
 Cover points
 ------------
 
-- Every opcode and status.
-- Each validation rule failing alone.
-- Read data from two IDs interleaved, and a read ID reused after release.
-- All 32 read IDs and all 32 write IDs outstanding at once.
-- A burst shortened by a 4 KiB boundary.
-- A scratchpad request held for arbitration on the last word of a load.
-- Command ring wrap, completion ring full.
-- NTT ownership of a group while a client requests it.
-- KEYIP with one digit and with two digits, with and without ``acc_in``.
-- The fraction estimate at v = 0 and at its largest value.
+Cover points are SVA ``cover property`` statements at the end of the bound
+checkers, so they run in every simulation and are counted with
+``--coverage-user``. The ones below are listed in ``dv/cover/points``, and
+every other cover property of a checker must be hit too.
+
+.. list-table:: Corner cases of the requirements
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Cover point
+     - Checker
+     - Hit when
+   * - ``c_prime_high``
+     - sm_seq
+     - an NTT pass starts on a prime of at least 2^31 - 2^18
+   * - ``c_prime_low``
+     - sm_seq
+     - an NTT pass starts on the smallest allowed prime, 0x40002001 at
+       N = 2^12 and 0x40020001 at 2^13 and 2^14
+   * - ``c_scale_half_tie``
+     - sm_bconv
+     - the SCALE_A fraction S is within 2^-59 of one half
+   * - ``c_scale_half_above``, ``c_scale_half_below``
+     - sm_bconv
+     - the SCALE_A fraction is within 2^-50 above or below one half
+   * - ``c_keyip_l1``
+     - sm_seq
+     - KEYIP with l = 1
+   * - ``c_keyip_dnum1``, ``c_keyip_dnum_l``
+     - sm_seq
+     - KEYIP with dnum = 1, and with dnum = l, at l > 1
+   * - ``c_set_change``
+     - sm_seq
+     - a command on another parameter set is accepted within 64 cycles of the
+       previous done record
+   * - ``c_slverr_key_fetch``
+     - sm_seq
+     - a MUL_RELIN sees an AXI error after at least two of its key limbs were
+       requested and before all were, the last read being a key limb
+
+The exact fraction t c / q is never one half, because q is odd. The tie cover
+point therefore takes the hardware's view: an estimate S within its own error
+bound of one half, which is what a fraction of exactly one half would give.
+
+.. list-table:: Serious rows of the design review
+   :header-rows: 1
+   :widths: 6 30 14 50
+
+   * - Row
+     - Cover point
+     - Checker
+     - Hit when
+   * - 1
+     - ``c_ws_load_waits``, ``c_ws_column_waits``
+     - sm_seq
+     - a workspace LOAD or column pass at the head of its queue waits for a
+       limb ready bit
+   * - 2
+     - ``c_modup_short_digit``
+     - sm_seq
+     - MODUP starts on the last digit of an uneven split
+   * - 3
+     - ``c_desc_page_end``, ``c_record_page_end``
+     - sm_dma
+     - a descriptor fetch or record write at the last slot of a 4 KiB page
+   * - 4
+     - ``c_halt_queued``, ``c_resume_queued``
+     - sm_cmd
+     - the ring halts, and is resumed, with a command still queued
+   * - 5
+     - ``c_reset_mid_traffic``
+     - sm_dma
+     - reset asserted with read and write bursts outstanding
+   * - 6
+     - ``c_barrett_minus_2p``
+     - sm_ntt
+     - the stage 4 select of a Barrett reducer takes r - 2p
+   * - 9
+     - none
+     - 
+     - the fault is the size of the synthesized scratchpad, which only
+       ``make synth`` shows
+   * - 11
+     - ``c_relin_back_to_back``
+     - sm_seq
+     - a MUL_RELIN follows a done MUL_RELIN within 64 cycles, as in the
+       circuit test
+   * - 12
+     - ``c_abort_units_busy``
+     - sm_seq
+     - an abort starts while an NTT pass and a column pass run
+   * - 13
+     - ``c_spad_hold_last_word``
+     - sm_dma
+     - the last word of a read burst waits for its bank
+   * - 15
+     - ``c_table_write_refused``
+     - sm_cmd
+     - a table write gets SLVERR while commands are active and the ring runs
+
+.. list-table:: Other cover points
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Cover point
+     - Checker
+     - Hit when
+   * - ``c_op_mul``, ``c_op_mul_relin``
+     - sm_seq
+     - a command of each opcode is accepted
+   * - ``c_status_done``, ``c_status_axi_error``, ``c_status_bad_param``
+     - sm_seq
+     - a record of each status is handed to sm_cmd
+   * - ``c_bad_opcode``, ``c_bad_set_invalid``, ``c_bad_logn``, ``c_bad_l``,
+       ``c_bad_dnum``, ``c_bad_k``, ``c_bad_t``, ``c_bad_run``,
+       ``c_bad_align``, ``c_bad_p_run``, ``c_bad_directory``
+     - sm_seq
+     - each validation rule fails alone
+   * - ``c_read_interleave``
+     - sm_dma
+     - a read beat of one ID arrives inside a burst of another
+   * - ``c_read_id_reuse``
+     - sm_dma
+     - a read ID is issued again within 15 cycles of its release
+   * - unnamed covers of ``sm_dma_chk``
+     - sm_dma
+     - all 32 read IDs and all 32 write IDs outstanding, among others
+   * - ``c_cmd_ring_wrap``, ``c_cpl_ring_wrap``, ``c_full_wait``
+     - sm_cmd
+     - the command ring and the completion ring wrap, the engine waits for
+       completion-ring room
+   * - ``c_ntt_own_client_waits``
+     - sm_spad
+     - a client waits while sm_ntt owns a group
+   * - ``c_keyip_one_digit``, ``c_keyip_one_digit_acc``,
+       ``c_keyip_two_digits``, ``c_keyip_two_digits_acc``
+     - sm_seq
+     - KEYIP over one and two digits, with and without ``acc_in``
+   * - ``c_estimate_zero``, ``c_estimate_max``
+     - sm_bconv
+     - a conversion's fraction estimate v is 0, or equals its input count
+   * - ``c_abort_held_request``
+     - sm_bconv
+     - an abort meets a held scratchpad request of sm_bconv

@@ -188,15 +188,19 @@ def report(args):
     build = pathlib.Path(args.build).resolve()
     failures = []
     stamp = build / "suite.stamp"
-    if not stamp.exists():
+    if args.partial:
+        failures.append("partial data: whatever coverage files exist, no recorded suite run")
+    elif not stamp.exists():
         print(f"coverage: no suite run recorded in {stamp}")
         return 1
-    state = json.loads(stamp.read_text())
-    if state.get("digest") != source_digest(args.flags):
-        print("coverage: the recorded suite run is older than the sources or used other flags")
-        return 1
-    if state.get("status") != 0:
-        failures.append(f"the test run that wrote the data exited with status {state.get('status')}")
+    else:
+        state = json.loads(stamp.read_text())
+        if state.get("digest") != source_digest(args.flags):
+            print("coverage: the recorded suite run is older than the sources or used other flags")
+            return 1
+        if state.get("status") != 0:
+            failures.append(f"the test run that wrote the data exited with status "
+                            f"{state.get('status')}")
 
     merged, count = merge(build)
     records = parse(merged)
@@ -270,6 +274,8 @@ def main():
     parser.add_argument("--flags", default="", help="the Verilator coverage flags of the run")
     parser.add_argument("--check-fresh", action="store_true",
                         help="exit 0 only when a suite run of the current sources is recorded")
+    parser.add_argument("--partial", action="store_true",
+                        help="report the coverage files present without a recorded suite run")
     parser.add_argument("--stamp", type=int, metavar="STATUS",
                         help="record a suite run of the current sources with its exit status")
     args = parser.parse_args()
