@@ -80,21 +80,32 @@ def parse(merged):
 
 
 def read_exclusions(path):
-    """Returns {(file, line): reason}. Each line is FILE:LINE[-LINE] then the reason."""
+    """Returns {(file, line, kind): reason} from lines FILE:LINE[-LINE] [KIND] REASON.
+
+    KIND names one kind of point on the line (case, cond_then, ...), otherwise
+    every point on the line is excluded.
+    """
     exclusions = {}
     errors = []
+    kinds = ARMS | {"block", "cond_then", "cond_else"}
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S+)\s*(.*)$", text)
         if not match:
             errors.append(f"{path.name}:{number}: needs FILE:LINE and a reason")
+            continue
+        kind, reason = match.group(4), match.group(5)
+        if kind not in kinds:
+            kind, reason = None, f"{match.group(4)} {reason}".strip()
+        if not reason:
+            errors.append(f"{path.name}:{number}: no reason given")
             continue
         low = int(match.group(2))
         high = int(match.group(3) or low)
         for line in range(low, high + 1):
-            exclusions[(match.group(1), line)] = match.group(4)
+            exclusions[(match.group(1), line, kind)] = reason
     return exclusions, errors
 
 
@@ -153,16 +164,18 @@ def measure(records, exclusions):
             raise ValueError(f"unexpected coverage type {kind} in {name}")
         line = int(record["l"])
         hit = record["count"] > 0
-        if (name, line) in exclusions:
-            used.add((name, line))
+        matched = [key for key in ((name, line, None), (name, line, record["o"]))
+                   if key in exclusions]
+        if matched:
+            used.update(matched)
             continue
         if kind == "branch" or record["o"] in ARMS:
             key = (name, line, record.get("n", ""), record["o"])
             arm_hits[key] = arm_hits.get(key, False) or hit
         if kind == "line":
             for number in statement_lines(record.get("S", ""), line):
-                if (name, number) in exclusions:
-                    used.add((name, number))
+                if (name, number, None) in exclusions:
+                    used.add((name, number, None))
                     continue
                 line_hits[(name, number)] = line_hits.get((name, number), False) or hit
     return line_hits, arm_hits, used
@@ -174,7 +187,8 @@ def cover_points(records):
     for record in records:
         if record["t"] != "user":
             continue
-        checker = record.get("page", "").rpartition("/")[2]
+        # parameterized copies of a checker carry a suffix such as __A80
+        checker = record.get("page", "").rpartition("/")[2].partition("__")[0]
         key = (checker, record["o"], relative(record["f"]), int(record["l"]))
         points[key] = points.get(key, 0) + record["count"]
     return points
@@ -207,8 +221,8 @@ def report(args):
     exclusions, errors = read_exclusions(HERE / "exclusions")
     failures += errors
     line_hits, arm_hits, used = measure(records, exclusions)
-    for key in sorted(set(exclusions) - used):
-        failures.append(f"exclusion {key[0]}:{key[1]} matches no coverage point")
+    for key in sorted(set(exclusions) - used, key=str):
+        failures.append(f"exclusion {key[0]}:{key[1]} {key[2] or ''} matches no coverage point")
 
     files = sorted({key[0] for key in line_hits} | {key[0] for key in arm_hits})
     rows = []
@@ -230,7 +244,7 @@ def report(args):
     arm_pct = percent(hit_arms, total_arms)
     out.append(f"{'total':40s} {hit_lines:6d}/{total_lines:<6d} {line_pct:6.1f} "
                f"{hit_arms:6d}/{total_arms:<6d} {arm_pct:6.1f}")
-    out.append(f"excluded: {len(used)} lines, see dv/cover/exclusions")
+    out.append(f"excluded: {len(used)} entries, see dv/cover/exclusions")
     if line_pct < LINE_TARGET:
         failures.append(f"line coverage {line_pct:.1f} % is below {LINE_TARGET:.0f} %")
     if arm_pct < BRANCH_TARGET:
