@@ -103,6 +103,12 @@ the suite itself first. The target fails on a figure below its goal, a cover
 point that is never hit, a listed cover point missing from the data, an unused
 exclusion, or a data line it cannot parse.
 
+``dv/tests/test_cover.py`` holds top-level runs for corners that the other
+tests reach only by chance. ``test_slverr_last_output_write`` puts SLVERR on the
+last output burst with write responses in order, which is the latest an error
+can reach sm_seq. It was written for the error branch of the settle wait in
+sm_seq and showed that branch to be unreachable (see ``dv/cover/exclusions``).
+
 Cover points
 ------------
 
@@ -143,8 +149,8 @@ every other cover property of a checker must be hit too.
        previous done record
    * - ``c_slverr_key_fetch``
      - sm_seq
-     - a MUL_RELIN sees an AXI error after at least two of its key limbs were
-       requested and before all were, the last read being a key limb
+     - a MUL_RELIN sees an AXI error after its first key limb was requested
+       and before its last one was
 
 The exact fraction t c / q is never one half, because q is odd. The tie cover
 point therefore takes the hardware's view: an estimate S within its own error

@@ -168,6 +168,9 @@ def measure(records, exclusions):
                    if key in exclusions]
         if matched:
             used.update(matched)
+            used.update(key for key in ((name, number, None) for number in
+                                        statement_lines(record.get("S", ""), line))
+                        if key in exclusions)
             continue
         if kind == "branch" or record["o"] in ARMS:
             key = (name, line, record.get("n", ""), record["o"])
@@ -182,14 +185,24 @@ def measure(records, exclusions):
 
 
 def cover_points(records):
-    """Cover point counts summed over instances, keyed by (checker, name, file, line)."""
+    """Cover point counts summed over instances, keyed by (checker, name, file, line).
+
+    A labelled cover point is matched by its label alone, so that data from
+    checkers whose lines have moved still add up. The line tells unlabelled
+    ones apart.
+    """
     points = {}
+    lines = {}
     for record in records:
         if record["t"] != "user":
             continue
         # parameterized copies of a checker carry a suffix such as __A80
         checker = record.get("page", "").rpartition("/")[2].partition("__")[0]
-        key = (checker, record["o"], relative(record["f"]), int(record["l"]))
+        name = record["o"]
+        line = int(record["l"])
+        if not name.startswith("cover"):
+            line = lines.setdefault((checker, name), line)
+        key = (checker, name, relative(record["f"]), line)
         points[key] = points.get(key, 0) + record["count"]
     return points
 

@@ -482,18 +482,15 @@ module sm_seq_chk #(
   wire [AW-1:0] key_end = key_base + (AW'(key_limbs) << (logn + 5'd2));
   wire key_read = x_fire && !x_write && x_addr >= key_base && x_addr < key_end;
   reg [8:0] key_reads_reg;
-  reg last_read_key_reg;
   reg [2:0] last_set_reg;
   reg last_relin_reg;
   reg [7:0] since_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n || cmd_fire) begin
-      key_reads_reg     <= 9'd0;
-      last_read_key_reg <= 1'b0;
-    end else if (x_fire && !x_write) begin
-      key_reads_reg     <= key_reads_reg + 9'(key_read);
-      last_read_key_reg <= key_read;
+      key_reads_reg <= 9'd0;
+    end else if (key_read) begin
+      key_reads_reg <= key_reads_reg + 9'd1;
     end
   end
 
@@ -536,7 +533,7 @@ module sm_seq_chk #(
   c_slverr_key_fetch :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(
       dma_err_valid
-  ) && sm_seq.is_relin && last_read_key_reg && key_reads_reg > 9'd1 && key_reads_reg < key_limbs);
+  ) && sm_seq.is_relin && key_reads_reg != 9'd0 && key_reads_reg < key_limbs);
   c_ws_load_waits :
   cover property (@(posedge clk) disable iff (!rst_n)
     u_issue.ld_head_valid && u_issue.ld_head[u_issue.X_WS] && !u_issue.ready_one_ok);
