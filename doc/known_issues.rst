@@ -58,7 +58,23 @@ Verification
   product mod p, did not finish within five minutes per prime with any engine
   tried, so it is shown by simulation only (unit benches of sm_ntt, sm_mac and
   sm_bconv against independent arithmetic).
-- Coverage (``make coverage``: line, branch and cover points, with the 90 %
-  goal) has not been run.
+- ``make coverage`` has not yet completed on one whole-suite run, because the
+  instrumented suite takes longer than an hour on two workers. The first
+  figures come from ``make test COVERAGE=1`` data of all seven unit benches and
+  44 top-level runs on the default and 128-bit builds, collected in parts on
+  the same RTL and read with ``dv/cover/report.py --partial``: 99.9 % of lines
+  (1,482 of 1,484) and 99.9 % of branches (1,455 of 1,457), against 90 % each.
+  The top-level cases of the small, mid and L_MAX builds and the bench
+  self-tests were not in that data.
+- The cover point ``c_record_page_end`` (design review row 3, a completion
+  record written to the last slot of a 4 KiB page) is never hit. The case
+  layout of the model and the plain bench setup both put a completion ring of
+  at most 16 entries at a page start, so the record half of row 3 has no test.
+  It needs a bench test with a completion ring that reaches the end of a page.
+- ``c_abort_held_request`` of the sm_bconv checker is listed in
+  ``dv/cover/points`` but not yet written, so ``make coverage`` fails on it.
+- Two branch arms are not covered and not yet explained: the else arm of
+  ``index < REGS`` in ``read_source`` of sm_ntt_seed (line 400) and the default
+  of the state case in sm_bconv (line 360).
 - The netlist of ``make synth`` has not been simulated, and ``make pnr`` has
   not been run.
