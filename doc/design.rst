@@ -49,18 +49,20 @@ Unit        Submodules
 sm_cmd      ``sm_cmd_tables`` (sets, prime table, constant RAM),
             ``sm_cmd_ring`` (command and completion rings)
 sm_seq      ``sm_seq_expand`` with ``sm_seq_rom`` and ``sm_seq_decode``,
-            ``sm_seq_issue`` with five ``sm_seq_queue``, ``sm_seq_sb`` and
-            ``sm_seq_ready``
+            ``sm_seq_issue`` with five ``sm_seq_queue``, ``sm_seq_sb``,
+            ``sm_seq_ready``, ``sm_seq_xfer`` and ``sm_seq_retire``
 sm_dma      ``sm_dma_rd`` and ``sm_dma_wr``, each with two ``sm_dma_gen``,
             an ``sm_dma_arb``, an ``sm_dma_pool`` and an ``sm_dma_xtab``
 sm_spad     32 ``sm_ram_sp`` banks with one ``sm_spad_arb`` each
-sm_ntt      ``sm_ntt_seed``, ``sm_ntt_geom``, ``sm_ntt_addr``,
+sm_ntt      ``sm_ntt_seed`` with ``sm_ntt_seed_decode`` and
+            ``sm_ntt_seed_file``, ``sm_ntt_geom``, ``sm_ntt_addr``,
             ``sm_ntt_twiddle``, ``sm_ntt_datapath`` with 16
             ``sm_ntt_butterfly``
-sm_mac      four ``sm_mac_port`` and ``sm_mac_core``
-sm_bconv    ``sm_bconv_feed``, ``sm_bconv_in``, ``sm_bconv_array`` with 17
-            ``sm_bconv_pe``, ``sm_scale`` with two ``sm_scale_red``,
-            ``sm_bconv_wr``
+sm_mac      four ``sm_mac_port`` and ``sm_mac_core`` with ``sm_mac_acc``,
+            two ``sm_mac_red`` and ``sm_mac_out``
+sm_bconv    ``sm_bconv_ctl``, ``sm_bconv_tiles``, ``sm_bconv_feed``,
+            ``sm_bconv_in``, ``sm_bconv_array`` with 17 ``sm_bconv_pe``,
+            ``sm_scale`` with two ``sm_scale_red``, ``sm_bconv_wr``
 =========== =================================================================
 
 Arithmetic
@@ -105,14 +107,11 @@ Lazy sums and wide reducers
 
 Two places add several products before reducing once.
 
-The KEYIP sum in ``sm_mac_core`` is 64 bits per coefficient. It holds the
-products ``ext_d key_{m,d}`` of at most two digits (each below 2^62) and, in a
-later chunk, the old accumulator, so it stays below 2^63 + 2^31. The fold
-splits it into ``hi = sum[63:32]`` and ``lo = sum[31:0]``, each below 2^32 and
-so below 4p, and brings both into ``[0, p)`` by subtracting 0, p, 2p or 3p in
-parallel. The result is ``(hi' c32 + lo') mod p`` with one Barrett multiply,
-where ``c32 = 2^32 mod p`` is the 32-bit negation of 3p when 3p fits 32 bits
-and of 2p otherwise. It is computed when the pass is accepted.
+The sums of ``sm_mac_acc`` are 64 bits per coefficient. They hold the
+unreduced TENSOR, KEYIP and FINISH results, the largest being a two-digit KEYIP
+sum with the old accumulator, below ``2 p^2 + p``. Each finished sum is folded
+below 2^62 and reduced once by ``sm_modred``, as described under
+Multiply-accumulate.
 
 The converter accumulator in each processing element is 67 bits per lane. A
 62-bit part takes the 62-bit products, and the carries out of bit 62 are
@@ -381,8 +380,8 @@ DMA transfers
 A transfer moves ``words`` 256-bit words between memory at ``addr`` and a slot
 starting at word ``word``. Port 0 belongs to sm_seq (LOAD, STORE) and port 1 to
 sm_bconv (tiles). The tag is returned unchanged with the completion. sm_seq
-tags a transfer with its direction and slot, and sm_bconv with its buffer and
-limb. A port accepts transfers back to back and they may complete
+tags a transfer with its direction and slot, and sm_bconv with its tile
+buffer. A port accepts transfers back to back and they may complete
 in any order, identified by their tag. A read transfer completes
 (``x_rd_done``) once the last of its words has been accepted by the scratchpad,
 not when its last beat arrives, because a beat can wait for its bank. A write
@@ -415,10 +414,10 @@ Input limb j is at ``in_base + j LB`` and output limb m at ``out_base + m LB``.
 For SCALE_A the diagonal input of output m is at ``in_base + (n + m) LB``.
 
 The pass streams 32 tiles. Tile T of a limb is the ``N/256`` words starting at
-word ``T N/256``, which is one 16-beat burst at N = 2^12. The input tiles of all
-input limbs go into one of slots 10 and 11, limb j at word ``j N/256``, while
-the other one is being converted. The output tiles go through slots 12 and 13 in
-the same way.
+word ``T N/256``, which is one 16-beat burst at N = 2^12. Input tiles are
+loaded into buffers in slots 10 and 11 and output tiles are stored from buffers
+in slots 12 and 13, as described under Tile buffers in the base converter
+section.
 
 sm_seq and sm_cmd
 ~~~~~~~~~~~~~~~~~
@@ -587,6 +586,23 @@ holds one stage of seeds, which the control releases in the last warm-up cycle
 of the stage that uses them, and then computes the next stage's while that
 stage runs.
 
+``sm_ntt_seed`` keeps the sequencing, the pending bits and the multiplier.
+``sm_ntt_seed_decode`` turns the program counter and the stage geometry into
+the operation (two sources, a destination and whether the slot is needed), and
+``sm_ntt_seed_file`` holds the register file and the seed registers that the
+twiddle generator reads. The register and destination numbers are in
+``sm_ntt_seed.vh``.
+
+Because the seeds are released in the eighth cycle of a stage, a stage must
+still be reading then. At supported sizes the shortest stage reads for 128
+cycles (N = 2^12, 16 butterflies), but a stage that reads for only four cycles
+ends first. Its seeds are never released and sm_ntt runs the stage again and again.
+This happens below N = 2^6 with four butterflies, 2^7 with eight and 2^8 with
+sixteen. sm_seq refuses every log2 N below 12 (bad parameter set), so such a
+pass is never issued, and we keep the control as it is rather than add logic
+for sizes the block does not support. The formal bank proof at N = 2^5 works
+around it (``dv/formal/README.rst``).
+
 The first forward stage and the last inverse stage have a single group and use
 a constant twiddle instead of the generator. The inverse folds ``N^-1`` into
 that last stage. Its constant is ``T[log2 N - 1] N^-1``, which scales the
@@ -622,8 +638,9 @@ Multiply-accumulate (sm_mac)
 sm_mac runs one TENSOR, KEYIP or FINISH pass at a time on scratchpad ports 2
 to 5. Each port has its own ``sm_mac_port``, which walks a read sequence over
 the words of the pass and takes the writes that ``sm_mac_core`` hands back.
-The core pops one word from each port that the current step needs, computes
-and produces up to three result words. The pass is done when the count of
+The core pops one word from each port that the current step needs, multiplies
+in its lanes, sums the products of a word without reduction and reduces each
+finished sum once. The pass is done when the count of
 accepted writes reaches its total (3, 2 or 1 per word).
 
 ========= ================================ ================================
@@ -646,6 +663,59 @@ which also reads the old accumulators, is not the bottleneck. A TENSOR word and
 a two-digit KEYIP word each cost two cycles on the busiest port, and a FINISH
 word one.
 
+Lanes and lazy sums
+~~~~~~~~~~~~~~~~~~~
+
+The core has ``2 * BUTTERFLIES`` lanes in ``BUTTERFLIES / 4`` groups of eight,
+one lane per coefficient of a word. A lane is a 32x32 multiply between
+registered operands and a registered 64-bit product, so nothing follows the
+multiply in its stage. All three operations use the same lanes, and in a
+phase product j runs on group ``j mod G``, with G the number of groups.
+
+========= =============================== ================================ ===============
+Operation Products per word               Sums                             Largest sum
+========= =============================== ================================ ===============
+TENSOR    ``a0 b0``, ``a1 b1``,           ``c0``, ``c1 = x - c0 - c2``,    ``2 p^2`` (c1)
+          ``x = (a0 + a1)(b0 + b1)``      ``c2``
+KEYIP     ``ext key0`` and ``ext key1``   acc0, acc1, each with the old    ``2 p^2 + p``
+          per digit                       accumulator (``acc_in``)
+FINISH    ``(acc + H - conv) P_INV``      ``out = product + c'``           ``p^2 + p``
+========= =============================== ================================ ===============
+
+Residues are below 2^31, so ``a0 + a1`` and ``b0 + b1`` fit 32 bits and we
+form them without reduction. Then ``x - c0 - c2 = a0 b1 + a1 b0`` exactly.
+``sm_mac_acc`` holds three word sums of 64 bits per coefficient, which covers
+every row of the table. A beat adds its products and its addend (the old
+accumulator word or c') through a carry-save stage and one 64-bit
+carry-propagate add. The c1 sum takes x with the c0 and c2 products of the same
+beat negated, so a partial c1 can be negative in two's complement while the
+finished one is exact. The first beat of a word starts every sum afresh.
+
+KEYIP at 16 butterflies puts digit 0 on groups 0 and 1 and digit 1 on groups 2
+and 3, one step per digit. With 8 butterflies TENSOR takes two phases per word
+and KEYIP one per step. With 4 butterflies TENSOR takes three phases and KEYIP
+two per step.
+
+Reduction
+~~~~~~~~~
+
+The beat that adds the last term of a sum closes it, and the sum then waits in
+its accumulator for a reducer. Two ``sm_mac_red`` groups (one at 4 butterflies)
+each take one closed word per cycle, lowest sum first, and tag it with its sum
+and word index. A new beat enters the sums only when every closed word leaves
+in that cycle, so a sum is never overwritten before it is taken. A TENSOR word
+closes three sums, which the two groups take in two cycles, the same time the
+ports need for the word.
+
+A reducer first folds the sum below 2^62, the input range of ``sm_modred``.
+With ``x = t 2^62 + y`` and ``t = x[63:62]``, it forms ``y + F_t`` and
+``y + F_t - p`` side by side, where ``F_t = t 2^62 mod p``, and takes the
+second when bit 62 of the first is set. The result is below 2^62 and is reduced
+by the three Barrett stages of ``sm_modred``. ``F_1 = 2^62 mod p`` equals
+``-(p mu) mod 2^32`` because ``mu = floor(2^62 / p)``. The core computes it and
+``F_2``, ``F_3`` in the five cycles after a pass is accepted, which is well
+before the first sum closes.
+
 Core pipeline
 ~~~~~~~~~~~~~
 
@@ -653,47 +723,66 @@ Core pipeline
 Stage  Content
 ====== ======================================================================
 0      Pop the operands of one step, once per phase
-1      TENSOR pre-adds ``a0 + a1`` and ``b0 + b1``, FINISH ``acc + H``,
-       KEYIP raw products ``ext key0`` and ``ext key1`` (two groups of eight
-       32x32 multipliers)
-2      FINISH subtracts conv, KEYIP adds the products into the two 64-bit
-       sums (the first step of a word starts them afresh)
-3      KEYIP fold of the sums, selection of the multiplier operands
-4 to 7 Three groups of eight ``sm_modmul`` lanes
-8      Collection of the products of a word by tag
-9      TENSOR ``x - c0``, FINISH ``+ c'``, KEYIP ``+ lo'``
-10     TENSOR ``c1 = x - c0 - c2``, into the output buffer
+1      TENSOR ``a0 + a1`` and ``b0 + b1``, FINISH ``acc + H``, on the queue
+       heads
+2      FINISH subtracts conv, lane operands of the phase
+3      Lane products
+4      Lazy sums in ``sm_mac_acc``
+5      Fold below 2^62 in ``sm_mac_red``
+6 to 8 Barrett stages 2 to 4 of ``sm_modred``
+9      Output registers in ``sm_mac_out``, one per reducer group
 ====== ======================================================================
 
-TENSOR computes three products per coefficient, ``c0 = a0 b0``,
-``c2 = a1 b1`` and ``x = (a0 + a1)(b0 + b1)``, and ``c1 = x - c0 - c2``. FINISH
-computes ``c' + (acc + H - conv) P_INV``. KEYIP steps through the digits of the
-chunk, one step per digit, and sends the folded sums through the multipliers
-once per word. Smaller builds share fewer groups in phases. With
-``BUTTERFLIES`` = 8 there are two groups and TENSOR takes two phases per word,
-and with 4 there is one group with three phases and one raw group that KEYIP
-uses in two phases. A single enable advances every stage. It drops
-only when a finished word meets an output buffer that still holds writes the
-port queues cannot take.
+The reducers and the output registers advance together and stop only when a
+result meets an output register that still holds a write its port queue cannot
+take. Stages 0 to 4 stop with them, and also when a beat would change a sum
+that is still waiting for a reducer.
 
 On ``abort`` the ports stop issuing, a held request waits for its grant, and
 the reads in flight return. Then the queues and the core are reset together and
 ``idle`` rises.
 
+Rates
+~~~~~
+
+The sm_mac unit bench (``dv/unit/mac/run.sh``, part of ``make test``) prints
+the rate of every pass of its full-rate chain at N = 2^12 (512 words) as the
+cycles from acceptance to ``pass_done`` per scratchpad word, and fails a pass
+that is slower than the port and lane counts allow. The previous datapath, with
+24 Barrett multipliers for TENSOR and FINISH and 16 raw multipliers for KEYIP,
+was measured with the same chain.
+
+========================== =============== =============== ===============
+Pass                       16 butterflies  8 butterflies   4 butterflies
+========================== =============== =============== ===============
+TENSOR                     2.035 (2.035)   2.035 (2.039)   3.035 (3.039)
+KEYIP, two digits          2.037 (2.041)   2.037 (2.041)   4.035 (4.041)
+KEYIP, two digits, acc_in  2.529 (2.533)   2.529 (2.533)   4.035 (4.039)
+KEYIP, one digit           2.035 (2.039)   2.035 (2.039)   2.035 (2.041)
+KEYIP, one digit, acc_in   2.527 (2.531)   2.527 (2.531)   4.035 (4.039)
+FINISH                     1.035 (1.039)   1.035 (1.039)   1.035 (1.039)
+========================== =============== =============== ===============
+
+The figure in parentheses is the previous datapath. The ports set the rate at
+8 and 16 butterflies, and the lanes at 4.
+
 Base converter (sm_bconv and sm_scale)
 --------------------------------------
 
-sm_bconv runs one column pass at a time. It reads its constants, then streams
-32 tiles through a pipeline of five parts: ``sm_bconv_feed`` reads tile words
-on port 6, ``sm_bconv_in`` multiplies by ``pre_j`` and forms the estimate,
-``sm_bconv_array`` multiplies and accumulates in one processing element per
-output prime, ``sm_scale`` applies the correction and reduces, and
+sm_bconv runs one column pass at a time. ``sm_bconv_ctl`` reads the constants
+of the pass, ``sm_bconv_tiles`` moves the tiles between memory and the tile
+slots, and a pipeline of five parts converts them. ``sm_bconv_feed`` reads tile
+words on port 6, ``sm_bconv_in`` multiplies by ``pre_j`` and forms the
+estimate, ``sm_bconv_array`` multiplies and accumulates in one processing
+element per output prime, ``sm_scale`` applies the correction and reduces, and
 ``sm_bconv_wr`` assembles output words and writes them on port 7. With
 ``BUTTERFLIES/4`` lanes (four at the default), four coefficients of one input
 limb enter per cycle.
 
 Pass set-up
 ~~~~~~~~~~~
+
+``sm_bconv_ctl`` steps through the states below for every pass.
 
 ================= ==============================================================
 State             Action
@@ -714,18 +803,42 @@ Tile loads start in ``ST_TBL``, so the first tiles arrive while the constants
 load. A block of n inputs and n' outputs takes ``16 + 4n + n'(n + 1)`` reads at
 one per cycle.
 
-Tiles and double buffering
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Tile buffers
+~~~~~~~~~~~~
 
-Tile T uses input slot ``10 + T % 2`` and output slot ``12 + T % 2``. sm_bconv
-issues one transfer per tile and limb on DMA port 1, stores before loads, and
-loads at most two tiles ahead of the last tile fully read by the feed. It
-counts read completions per input buffer and write completions per output
-buffer, by the buffer bit of the tag. Tile T is converted once all its input
-limbs have arrived and its output buffer is free, which means every store of
-tile T - 2 has its write response. When the writer has put the last word of a
-tile into the scratchpad, the stores of its n' limbs are queued. The pass is
-done after the stores of all 32 tiles have completed.
+A tile buffer holds one tile of every limb that a pass loads (the steps) or
+stores (n'), limb j at word ``j N/256`` of the buffer. Its size is rounded up
+to a power of two, ``2^s`` words with ``s = ceil(log2 limbs) + log2 N - 8``.
+Buffer b lies in slot ``10 + b % 2`` (input) or ``12 + b % 2`` (output),
+starting at word ``(b / 2) 2^s``. A slot holds ``N_max/8`` words, so a
+direction gets ``2^(log2 N_max - 2 - s)`` buffers, at least two and at most 16.
+Tile T uses buffer ``T mod count``. At the default build, for example:
+
+================================ ===== ===== ============= ==============
+Pass                             Steps n'    Input buffers Output buffers
+================================ ===== ===== ============= ==============
+LIFT, N = 2^14, l = 8            8     10    8             4
+SCALE_A, N = 2^14, l = 8, k = 10 18    10    2             4
+MODUP, N = 2^14, digit of 4      4     12    16            4
+LIFT, N = 2^12, l = 8            8     10    16            16
+PCONV, N = 2^12, l = 1           1     1     16            16
+================================ ===== ===== ============= ==============
+
+``sm_bconv_tiles`` issues one transfer per tile and limb on DMA port 1, stores
+before loads, and loads up to one buffer count ahead of the last tile fully read
+by the feed. It counts read completions per input buffer and write completions
+per output buffer, by the buffer index in the tag. Tile T is converted once all
+its input limbs have arrived and its output buffer is free, which means every
+store of tile ``T - count`` has its write response. When the writer has put the
+last word of a tile into the scratchpad, the stores of its n' limbs are queued.
+The pass is done after the stores of all 32 tiles have completed.
+
+The buffer count has to cover the memory latency. With one input limb at
+N = 2^12 a tile is converted in 32 cycles, while its load takes over 300 cycles
+against a 300-cycle memory, so about ten tiles must be in flight. An output
+buffer is held for the conversion, the pipeline and the write responses, about
+400 cycles. With only two buffers per direction such passes ran at 19 to 57 %
+of their ideal rate.
 
 Feed and input stage
 ~~~~~~~~~~~~~~~~~~~~
@@ -764,17 +877,75 @@ sm_scale takes each pair with the estimate of its group, fetches the
 constants of both outputs (one cycle), and runs two ``sm_scale_red`` reducers
 of five stages. ``sm_bconv_wr`` keeps the slices that do not end a word per
 output, pushes completed words of outputs 2k and 2k + 1 together into a
-16-entry FIFO, and writes them one at a time to word ``(m N/256) + w`` of the
-output tile slot. The feed only starts a group that completes words when the
-FIFO has ``ceil(n'/2)`` free entries.
+32-entry FIFO, and writes them one at a time to word ``(m N/256) + w`` of the
+output tile buffer. The feed only starts a group that completes words when the
+FIFO has ``ceil(n'/2)`` free entries. These credits must cover the loop from a
+group start through the pipeline to the FIFO pop, about 40 cycles, during which
+a pass with ``ceil(n'/2)`` equal to the steps (MODUP with a digit of 4 at
+l = 8) keeps port 7 busy every cycle. With 16 entries that pass ran at 77 % of
+its ideal rate.
 
 A conversion therefore takes about ``N/4 max(steps, ceil(n'/2))`` cycles at
 four lanes, for example 32,768 cycles for the LIFT of one polynomial at
 N = 2^14 and l = 8.
 
-On ``abort`` every stage is cleared at once, the tile request and the writer
-FIFO are dropped, and ``idle`` rises when the reads in flight on port 6 have
-returned.
+Column-pass rates
+~~~~~~~~~~~~~~~~~
+
+The sm_bconv unit bench prints the rate of every pass it runs, the ideal time
+``N/4 max(steps, ceil(n'/2))`` divided by the measured time. The figures below
+come from its runs with seed 11 (``make test-unit``), with a fixed 300-cycle
+memory and scratchpad and DMA ports that are always ready. The streaming rate
+counts the cycles from the first to the last tile read, and the pass rate the
+whole pass from its acceptance to ``pass_done``. The "before" column was
+measured with the same bench on the design with two tile buffers per direction
+and a 16-entry output FIFO.
+
+======================== ======= ========== ========== ==========
+Pass (n to n')           Ideal   Stream     Stream     Pass
+                         cycles  before     now        now
+======================== ======= ========== ========== ==========
+N = 2^14, l = 8, k = 10, dnum = 2
+-----------------------------------------------------------------
+LIFT (8 to 10)           32,768  99.8 %     100.0 %    97.9 %
+SCALE_A (18 to 10)       73,728  99.9 %     100.0 %    99.1 %
+SCALE_B (10 to 8)        40,960  99.8 %     100.0 %    98.4 %
+MODUP (4 to 12)          24,576  77.4 %     100.0 %    97.3 %
+PCONV (4 to 8)           16,384  91.4 %     100.0 %    96.0 %
+N = 2^12, l = 8, k = 10, dnum = 3
+-----------------------------------------------------------------
+LIFT (8 to 10)            8,192  85.2 %     100.0 %    92.3 %
+SCALE_A (18 to 10)       18,432  99.7 %     100.0 %    96.4 %
+SCALE_B (10 to 8)        10,240  96.3 %     100.0 %    93.7 %
+MODUP (3 to 11)           6,144  66.5 %     100.0 %    90.0 %
+PCONV (3 to 8)            4,096  54.9 %     100.0 %    85.9 %
+N = 2^12, l = 1, k = 3
+-----------------------------------------------------------------
+LIFT (1 to 3)             2,048  33.7 %     100.0 %    75.6 %
+SCALE_A (4 to 3)          4,096  56.9 %     100.0 %    86.0 %
+SCALE_B (3 to 1)          3,072  46.7 %     100.0 %    82.3 %
+MODUP (1 to 2)            1,024  18.6 %     100.0 %    60.8 %
+PCONV (1 to 1)            1,024  18.6 %     100.0 %    60.9 %
+======================== ======= ========== ========== ==========
+
+Every pass now streams at its ideal rate. The whole pass is about 660 to 700
+cycles longer, because a pass first loads its constants (``16 + 4n + n'(n + 1)``
+reads), its first tile arrives one memory latency after the load is issued, and
+it is done only when the stores of its last tile have their write responses.
+This fixed cost weighs on short passes (PCONV at l = 1 and N = 2^12 runs at
+61 %) and is 1 to 4 % at N = 2^14. Removing it would need the next pass to load
+its constants and first tiles while the previous one drains, which sm_bconv
+does not do. Note that the bench models the memory latency but not the
+bandwidth of the AXI port, and that at the top level port 7 can lose cycles to
+bank conflicts.
+
+On ``abort`` the pass control, the tile transfers and every pipeline stage are
+cleared at once, and a transfer request on DMA port 1 is withdrawn, which
+sm_dma allows during an abort. A tile read or write that is waiting for its
+bank stays up unchanged until it is granted, because a scratchpad client must
+hold its request. The feed and the writer FIFO are cleared in the cycle of that
+grant. ``idle`` rises when no scratchpad request is up and the reads in flight
+on port 6 have returned, at most five cycles after the last grant.
 
 DMA (sm_dma)
 ------------
@@ -928,13 +1099,15 @@ registered and kept until the unit takes the pass, which is safe because the
 counts it looks at only move towards completion. NTT and MAC heads read their
 p, mu, root (psi or psi^-1 by direction), N^-1, HALF_P and P_INV through
 prime-table port A when they load, the NTT head first. LOAD and STORE share DMA
-port 0 with a round robin that holds its choice until the transfer is accepted.
-They move whole limbs from word 0 and tag the transfer with
-``{store, 000, slot}``.
+port 0 in ``sm_seq_xfer``, with a round robin that holds its choice until the
+transfer is accepted. They move whole limbs from word 0 and tag the transfer
+with ``{store, 000, slot}``.
 
-Passes in flight are kept in three four-entry FIFOs (NTT, MAC, column) and
-retire in order on ``pass_done``. LOAD and STORE keep a busy bit per slot and
-retire by the slot in the completion tag.
+``sm_seq_retire`` keeps the passes in flight in three four-entry FIFOs (NTT,
+MAC, column), which retire in order on ``pass_done``. LOAD and STORE keep a
+busy bit per slot in ``sm_seq_xfer`` and retire by the slot in the completion
+tag. ``sm_seq_retire`` turns every completion into the writer and reader counts
+of the scoreboard and the ready-bit updates below.
 
 Scoreboard
 ~~~~~~~~~~

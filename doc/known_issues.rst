@@ -13,15 +13,6 @@ Design
   32 identical modular multiply-accumulate lanes. TENSOR needs three products
   per word and its four scratchpad ports hold it to one word every two cycles,
   so a fourth group would stay idle.
-- During an abort, sm_bconv withdraws a scratchpad request that has not been
-  granted, although the port contract asks a client to hold its request. The
-  arbiter keeps no state for a pending request, so nothing is lost, but the
-  scratchpad checker's hold assertion can fire if an abort meets a held request
-  of sm_bconv.
-- MODUP and PCONV column passes run at 76 to 89 % of their ideal rate, because
-  the converter's output FIFO of 16 entries fills. LIFT runs 20 % slow at
-  N = 2^12 with a 300-cycle memory because only two input tiles are buffered.
-  Both are measured by the sm_bconv unit bench.
 
 Targets not yet measured
 ------------------------
@@ -37,21 +28,49 @@ Targets not yet measured
 Verification
 ------------
 
-- The formal proofs of bank distinctness at N = 2^5 with four butterflies, of
-  no limb read before its producer has written it, and of no command lost or
-  duplicated are not yet part of ``make formal``. The matching concurrent
-  assertions run in every simulation (``sm_ntt_chk``, ``sm_seq_chk``,
-  ``sm_cmd_chk``).
-- The 30 mutants of ``dv/mutants/mutants.tsv`` are drawn and committed, and
-  ``make mutants`` runs them, but not yet in CI. 23 are killed by their unit
-  benches, m28 is proved equivalent with eqy, and m09 and m30 are gone
-  because their lines moved. Four survive and need a new assertion or an
-  equivalence proof: m15 (sm_ntt, reset value never read, believed
-  equivalent), m17 (sm_ntt seed program restart), m20 (sm_mac multiplier
-  valid on reset) and m23 (sm_bconv table read on reset). A first run of all
-  30 was started before the table was committed. The committed rows are
-  exactly what ``draw.py`` gives on that commit, and every recorded result
-  comes from a later run.
+- The read-before-write proof of ``make formal`` checks the whole of sm_seq to
+  40 cycles from reset, which is half of the smallest command (80 cycles for
+  MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about two
+  minutes on the 40th cycle and each further cycle costs about a quarter
+  more. Only the scoreboard and the ready bits are
+  proven unbounded, at a reduced size. The decoder's slot masks, the routing
+  of completions and the rest of every program are checked in simulation by
+  ``sm_seq_order_chk``.
+- ``make formal`` does not meet its time of about 10 minutes on four cores.
+  The sequencer and command-ring proofs alone took 18 minutes 49 seconds with
+  ``JOBS=4`` on a shared machine, and the bounded ``slot_free`` and
+  ``limb_free`` tasks need 20 and 14 minutes of CPU time. Their depth was kept
+  at 40 cycles rather than cut to fit, because it is already less than one
+  command.
+- The command-ring proof is of safety only (no entry skipped, repeated or
+  recorded out of order). That every pending entry is eventually recorded is
+  shown in simulation, not proven.
+- sm_ntt does not finish a pass when a stage reads for fewer cycles than the
+  twiddle warm-up, which happens below N = 2^6 with four butterflies (2^7 with
+  eight, 2^8 with sixteen). sm_seq refuses these sizes. The bank proof at
+  N = 2^5 therefore runs sm_ntt with a free stand-in for its seed engine, and
+  ownership and pass order are checked in simulation only.
+- ``make mutants`` runs the 30 rows of ``dv/mutants/mutants.tsv`` but is not
+  yet part of ``make ci``, and it fails on the current RTL because four rows
+  survive with no check that catches them. Every row is live now that rows
+  are located by text, so ``m09`` and ``m30`` (reported gone while lines were
+  matched by number) are run again. ``m30`` is killed, and ``m09`` (sm_dma_wr
+  marks a write burst in progress on reset, which holds ``idle`` low until the
+  first write beat) survives. The other survivors are ``m17`` (sm_ntt seed
+  program restart one cycle late), ``m20`` (sm_mac multiplier valid on reset)
+  and ``m23`` (sm_bconv table read on reset). Each needs the bench check named
+  in ``dv/mutants/README.rst``. ``m15`` and ``m28`` are proved equivalent with
+  eqy. A first run of all 30 was started before the table was committed. The
+  committed rows are exactly what ``draw.py`` gives on that commit, and every
+  recorded result comes from a later run.
+- An earlier result for ``m28`` came from the ``sat`` strategy of eqy, which
+  passes any difference held in a register. It has been proved again under
+  the ``sby`` strategy, which the runner now uses for every proof.
+- ``tb_bconv`` after a cycle watchdog and several ``tb_seq`` cases after
+  their first error do not end, so ``m21`` and ``m26`` run into the runner's
+  900 s limit. Both are still counted as killed from the failing check in
+  their logs, but they set the wall time of ``make mutants`` (48.3 minutes
+  with ``JOBS=2`` on a loaded machine).
 
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the

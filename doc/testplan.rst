@@ -71,7 +71,8 @@ Unit benches
 
 ``dv/unit`` holds benches for the units that are hardest to reach from the top:
 sm_ntt (every transform size and butterfly count against the model's transform),
-sm_bconv with sm_scale (every conversion and the scaling at the corners), sm_dma
+sm_bconv with sm_scale (every conversion and the scaling at the corners, and
+aborts while a tile read or write waits for a busy bank), sm_dma
 (random transfers against a reordering memory with errors and aborts), sm_spad
 (arbitration and NTT ownership), sm_mac (the three operations), sm_cmd
 (registers, rings and error records) and sm_seq (pass order and dependencies
@@ -81,9 +82,30 @@ Formal
 ------
 
 SymbiYosys proves the Barrett reducer's output range at 12-bit primes
-(``dv/formal/modmul``). The bank-distinctness proof at N = 2^5 with four
-butterflies, the read-before-write proof per workspace limb, and the
-no-lost-command proof are planned.
+(``dv/formal/modmul``). It proves, unbounded, that the scratchpad accesses of
+sm_ntt fall in distinct banks in every cycle, at N = 2^5 with four butterflies
+and from N = 2^6 to 2^8 with four, eight and sixteen (``dv/formal/ntt_banks``).
+A cover task of depth 64 cycles shows that every transfer of both directions,
+the fused one included, reads and writes at N = 2^5.
+
+The read-before-write proof (``dv/formal/seq_order``) has an unbounded part and
+a bounded part. The unbounded part proves the scoreboard and the workspace
+ready bits at a reduced size (two slots, 3-bit counters, four limbs) by
+k-induction, for any program and completions in any order. The bounded part
+checks the whole of sm_seq at ``LOGN_MAX`` = 12 and ``L_MAX`` = 2 to a depth of
+40 cycles from reset, which is half of the 80 cycles of the smallest command
+(MUL with l = k = dnum = 1), so the rest of every command is left to
+``sm_seq_order_chk`` in simulation.
+
+The no-lost-command proof (``dv/formal/cmd_ring``) is unbounded. It proves by
+k-induction on sm_cmd, at every ring size from 1 to 4096 entries, that every
+ring entry is fetched, handed to sm_seq and recorded exactly once and in ring
+order, across halt and RESUME, failed fetches, failed record writes and ring
+wrap. Its cover tasks run to 32 to 44 cycles.
+
+Both properties are also bound as concurrent SVA (``sm_seq_order_chk`` and
+``sm_cmd_ring_chk``) in the top-level testbench and in the sm_seq and sm_cmd
+unit benches.
 
 Coverage
 --------
@@ -255,4 +277,4 @@ bound of one half, which is what a fraction of exactly one half would give.
      - a conversion's fraction estimate v is 0, or equals its input count
    * - ``c_abort_held_request``
      - sm_bconv
-     - an abort meets a held scratchpad request of sm_bconv
+     - an abort while a tile read or write of sm_bconv waits for its bank

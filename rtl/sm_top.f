@@ -17,6 +17,9 @@ rtl/spad/sm_spad_arb.v
 rtl/spad/sm_spad.v
 -f rtl/ntt/sm_ntt.f
 rtl/mac/sm_mac_port.v
+rtl/mac/sm_mac_acc.v
+rtl/mac/sm_mac_red.v
+rtl/mac/sm_mac_out.v
 rtl/mac/sm_mac_core.v
 rtl/mac/sm_mac.v
 -f rtl/bconv/sm_bconv.f
@@ -26,6 +29,8 @@ rtl/seq/sm_seq_ready.v
 rtl/seq/sm_seq_rom.v
 rtl/seq/sm_seq_decode.v
 rtl/seq/sm_seq_expand.v
+rtl/seq/sm_seq_xfer.v
+rtl/seq/sm_seq_retire.v
 rtl/seq/sm_seq_issue.v
 rtl/seq/sm_seq.v
 rtl/top/sm_top.v

@@ -2,6 +2,8 @@
 // every group, reads one word of each input limb through scratchpad port 6 and
 // tags the returning data with its step. A group starts only when the output
 // FIFO has room for the words it completes and the result chain has drained.
+// On a flush a read that is waiting for its bank stays up until it is granted,
+// as the port contract asks, and everything else is cleared at once.
 module sm_bconv_feed #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
@@ -30,9 +32,11 @@ module sm_bconv_feed #(
     input [ GROUP_W-1:0] cfg_group_last,
 
     // tile handshake with the pass control
-    input  tile_go,
-    output tile_start,
-    output tile_end,
+    input                 tile_go,
+    input  [         3:0] tile_slot,
+    input  [LOGN_MAX-4:0] tile_base,
+    output                tile_start,
+    output                tile_end,
 
     // output FIFO entries freed
     input credit_ret,
@@ -63,7 +67,8 @@ module sm_bconv_feed #(
   localparam [SLICE_W-1:0] SLICE_LAST = {SLICE_W{1'b1}};
 
   reg in_tile_reg;
-  reg buf_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [WIDX_W-1:0] base_reg;
   reg req_valid_reg;
   reg [STEP_W-1:0] step_reg;
   reg [GROUP_W-1:0] group_reg;
@@ -78,11 +83,12 @@ module sm_bconv_feed #(
   reg [DESC_W-1:0] rd_desc_reg[0:SPAD_RD_LAT-1];
 
   wire accept = req_valid_reg && tin_req_ready;
+  wire clear = flush && (!req_valid_reg || tin_req_ready);
   wire step_last = (step_reg == cfg_steps - 1'b1);
   wire group_end = accept && step_last;
   wire tile_last = (group_reg == cfg_group_last);
   wire [GROUP_W-1:0] group_next = group_reg + 1'b1;
-  wire [WIDX_W-1:0] next_word = {
+  wire [WIDX_W-1:0] next_word = base_reg | {
     {(WIDX_W - GROUP_W + SLICE_W) {1'b0}}, group_next[GROUP_W-1:SLICE_W]
   };
   wire [CREDIT_W-1:0] group_credit = {{(CREDIT_W - M_W) {1'b0}}, cfg_entries};
@@ -93,19 +99,20 @@ module sm_bconv_feed #(
   wire credit_now = !need_now || (credit_reg >= group_credit);
   wire credit_next = !need_next || (credit_reg >= group_credit);
 
-  wire chain_next = !tile_last && (cfg_gap == {STEP_W{1'b0}}) && credit_next;
+  wire tile_free = !in_tile_reg || (group_end && tile_last);
+  wire take_tile = run && tile_free && tile_go && !tile_start_reg;
+  wire chain_next = (!tile_last || take_tile) && (cfg_gap == {STEP_W{1'b0}}) && credit_next;
   wire                 start_now = in_tile_reg && !req_valid_reg &&
                                    (gap_reg <= {{(STEP_W-1){1'b0}}, 1'b1}) && credit_now;
   wire start_group = (group_end && chain_next) || start_now;
   wire start_need = group_end ? need_next : need_now;
-  wire take_tile = run && !in_tile_reg && tile_go && !tile_start_reg;
 
   integer k;
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || clear) begin
       in_tile_reg    <= 1'b0;
-      buf_reg        <= 1'b0;
+      slot_reg       <= SLOT_TILE_IN0[SLOT_W-1:0];
       req_valid_reg  <= 1'b0;
       step_reg       <= {STEP_W{1'b0}};
       group_reg      <= {GROUP_W{1'b0}};
@@ -116,13 +123,6 @@ module sm_bconv_feed #(
     end else begin
       tile_start_reg <= take_tile;
       tile_end_reg   <= group_end && tile_last;
-
-      if (take_tile) begin
-        in_tile_reg <= 1'b1;
-        group_reg   <= {GROUP_W{1'b0}};
-        step_reg    <= {STEP_W{1'b0}};
-        word_reg    <= {WIDX_W{1'b0}};
-      end
 
       // gap after a group so that the result chain can drain
       if (group_end) begin
@@ -138,11 +138,20 @@ module sm_bconv_feed #(
         step_reg <= {STEP_W{1'b0}};
         if (tile_last) begin
           in_tile_reg <= 1'b0;
-          buf_reg     <= !buf_reg;
         end else begin
           group_reg <= group_next;
           word_reg  <= next_word;
         end
+      end
+
+      // the next tile may follow the last group of a tile at once
+      if (take_tile) begin
+        in_tile_reg <= 1'b1;
+        slot_reg    <= tile_slot;
+        base_reg    <= tile_base;
+        group_reg   <= {GROUP_W{1'b0}};
+        step_reg    <= {STEP_W{1'b0}};
+        word_reg    <= tile_base;
       end
 
       if (start_group) begin
@@ -182,7 +191,7 @@ module sm_bconv_feed #(
   assign tile_start = tile_start_reg;
   assign tile_end = tile_end_reg;
   assign tin_req_valid = req_valid_reg;
-  assign tin_req_slot = buf_reg ? SLOT_TILE_IN1[3:0] : SLOT_TILE_IN0[3:0];
+  assign tin_req_slot = slot_reg;
   assign tin_req_word = word_reg;
 
   assign beat_valid = rd_valid_reg[SPAD_RD_LAT-1];
