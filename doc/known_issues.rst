@@ -84,7 +84,10 @@ Verification
   the same RTL and read with ``dv/cover/report.py --partial``: 99.9 % of lines
   (1,482 of 1,484) and 99.9 % of branches (1,455 of 1,457), against 90 % each.
   The top-level cases of the small, mid and L_MAX builds and the bench
-  self-tests were not in that data.
+  self-tests were not in that data. The data predate the split of sm_seq and
+  sm_ntt_seed and the new sm_mac and sm_bconv. After those were merged, nine
+  top-level tests were rerun with coverage only as a check: they pass and hit
+  the same cover points.
 - The cover point ``c_record_page_end`` (design review row 3, a completion
   record written to the last slot of a 4 KiB page) is never hit. The case
   layout of the model and the plain bench setup both put a completion ring of
@@ -92,8 +95,8 @@ Verification
   It needs a bench test with a completion ring that reaches the end of a page.
 - ``c_abort_held_request`` of the sm_bconv checker is listed in
   ``dv/cover/points`` but not yet written, so ``make coverage`` fails on it.
-- Two branch arms are not covered and not yet explained: the else arm of
-  ``index < REGS`` in ``read_source`` of sm_ntt_seed (line 400) and the default
-  of the state case in sm_bconv (line 360).
+- Two branch arms were not covered in that data and are not yet explained:
+  the else arm of ``index < REGS`` in ``read_source`` (now in
+  sm_ntt_seed_file) and the default of the state case in sm_bconv.
 - The netlist of ``make synth`` has not been simulated, and ``make pnr`` has
   not been run.
