@@ -30,7 +30,14 @@ slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
 all: lint elab test
 
-ci: lint elab test formal
+# CI simulates the suite once, with coverage, and reports coverage from that run
+ci:
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory test COVERAGE=1
+	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory mutants
 
 lint: lint-format $(addprefix lint-,$(BUILDS))
 
