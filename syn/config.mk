@@ -22,12 +22,12 @@ export ABC_AREA ?= 0
 export ADDER_MAP_FILE :=
 
 # Some arrays are flops by design: the sm_fifo queues (the largest is the
-# 16-entry output FIFO of sm_bconv_wr, 8,352 bits) and the per-bank request
+# 32-entry output FIFO of sm_bconv_wr, 16,864 bits) and the per-bank request
 # and read-data registers of sm_spad, which Yosys collects as memories. We
-# raise the limit to 16,384 bits for them. Every RAM goes through sm_ram_sp
+# raise the limit to 32,768 bits for them. Every RAM goes through sm_ram_sp
 # and its macros, and the smallest scratchpad bank has 65,536 bits, so a
 # bank that fell back to flops would still stop synthesis here.
-export SYNTH_MEMORY_MAX_BITS = 16384
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # RAM macros behind sm_ram_sp
 SM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
