@@ -8,11 +8,6 @@ list only when the work it names is done and tested.
 Design
 ------
 
-- sm_mac has three groups of eight Barrett multipliers for TENSOR and FINISH
-  and sixteen 32x32 multipliers for the unreduced KEYIP products, rather than
-  32 identical modular multiply-accumulate lanes. TENSOR needs three products
-  per word and its four scratchpad ports hold it to one word every two cycles,
-  so a fourth group would stay idle.
 - During an abort, sm_bconv withdraws a scratchpad request that has not been
   granted, although the port contract asks a client to hold its request. The
   arbiter keeps no state for a pending request, so nothing is lost, but the

@@ -27,7 +27,9 @@ module sm_mac_chk #(
     input [4*(LOGN_MAX-3)-1:0] sp_req_word,
     input [         4*256-1:0] sp_req_wdata,
     input                      active_reg,
-    input [               3:0] port_wr_accepted
+    input [               3:0] port_wr_accepted,
+    input [      LOGN_MAX-1:0] remain_reg,
+    input [               2:0] accepted_count
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -83,6 +85,11 @@ module sm_mac_chk #(
       active_reg && port_wr_accepted != 4'b0000
   ));
 
+  // no write beyond the total of the pass, and none outside a pass
+  a_writes_within_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_wr_accepted != 4'b0000 |-> active_reg && 32'(accepted_count) <= 32'(remain_reg));
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> sp_req_valid == 4'b0000);
 
@@ -137,5 +144,7 @@ bind sm_mac sm_mac_chk #(
     .sp_req_word     (sp_req_word),
     .sp_req_wdata    (sp_req_wdata),
     .active_reg      (active_reg),
-    .port_wr_accepted(port_wr_accepted)
+    .port_wr_accepted(port_wr_accepted),
+    .remain_reg      (remain_reg),
+    .accepted_count  (accepted_count)
 );
