@@ -308,8 +308,6 @@ module sm_mac_core #(
   reg [       WORD_W-1:0] op_add_reg;
   reg [  LANE_GROUPS-1:0] op_lane_valid_reg;
   reg [2*LANE_GROUPS-1:0] op_lane_target_reg;
-  reg [       WORD_W-1:0] op_a_reg           [0:LANE_GROUPS-1];
-  reg [       WORD_W-1:0] op_b_reg           [0:LANE_GROUPS-1];
 
   always @(posedge clk) begin
     if (!core_rst_n) begin
@@ -329,36 +327,18 @@ module sm_mac_core #(
       op_lane_valid_reg  <= lane_valid_next;
       op_lane_target_reg <= lane_target_next;
     end
-    for (g = 0; g < LANE_GROUPS; g = g + 1) begin
-      if (en_front && s1_valid_reg && lane_valid_next[g]) begin
-        op_a_reg[g] <= lane_a_next[g];
-        op_b_reg[g] <= lane_b_next[g];
-      end
-    end
   end
 
   // ---------------------------------------------------------------------
   // stage 3: lane products
-  reg                        m_valid_reg;
-  reg                        m_fresh_reg;
-  reg [                 2:0] m_close_reg;
-  reg [          WIDX_W-1:0] m_word_reg;
-  reg [                 2:0] m_add_target_reg;
-  reg [          WORD_W-1:0] m_add_reg;
-  reg [     LANE_GROUPS-1:0] m_lane_valid_reg;
-  reg [   2*LANE_GROUPS-1:0] m_lane_target_reg;
-  reg [      WORD_SUM_W-1:0] m_product_reg     [0:LANE_GROUPS-1];
-
-  reg [WORD_COEFS*SUM_W-1:0] product_next      [0:LANE_GROUPS-1];
-
-  always @(*) begin
-    for (g = 0; g < LANE_GROUPS; g = g + 1) begin
-      for (k = 0; k < WORD_COEFS; k = k + 1) begin
-        product_next[g][k*SUM_W+:SUM_W] =
-            op_a_reg[g][k*COEF_W+:COEF_W] * op_b_reg[g][k*COEF_W+:COEF_W];
-      end
-    end
-  end
+  reg                     m_valid_reg;
+  reg                     m_fresh_reg;
+  reg [              2:0] m_close_reg;
+  reg [       WIDX_W-1:0] m_word_reg;
+  reg [              2:0] m_add_target_reg;
+  reg [       WORD_W-1:0] m_add_reg;
+  reg [  LANE_GROUPS-1:0] m_lane_valid_reg;
+  reg [2*LANE_GROUPS-1:0] m_lane_target_reg;
 
   always @(posedge clk) begin
     if (!core_rst_n) begin
@@ -378,24 +358,28 @@ module sm_mac_core #(
       m_lane_valid_reg  <= op_lane_valid_reg;
       m_lane_target_reg <= op_lane_target_reg;
     end
-    for (g = 0; g < LANE_GROUPS; g = g + 1) begin
-      if (en_front && op_valid_reg && op_lane_valid_reg[g]) begin
-        m_product_reg[g] <= product_next[g];
-      end
-    end
   end
 
-  // ---------------------------------------------------------------------
-  // stage 4: lazy sums, closed words wait for a reducer
+  // operands are registered at the end of stage 2, products at the end of 3
   wire [LANE_GROUPS*WORD_SUM_W-1:0] m_products;
 
   genvar gg;
 
   generate
-    for (gg = 0; gg < LANE_GROUPS; gg = gg + 1) begin : g_products
-      assign m_products[gg*WORD_SUM_W+:WORD_SUM_W] = m_product_reg[gg];
+    for (gg = 0; gg < LANE_GROUPS; gg = gg + 1) begin : g_lanes
+      sm_mac_lanes u_lanes (
+          .clk          (clk),
+          .load_operands(en_front && s1_valid_reg && lane_valid_next[gg]),
+          .a            (lane_a_next[gg]),
+          .b            (lane_b_next[gg]),
+          .load_product (en_front && op_valid_reg && op_lane_valid_reg[gg]),
+          .product      (m_products[gg*WORD_SUM_W+:WORD_SUM_W])
+      );
     end
   endgenerate
+
+  // ---------------------------------------------------------------------
+  // stage 4: lazy sums, closed words wait for a reducer
 
   // A beat enters the sums only once every pending word leaves in this cycle,
   // so a sum is never overwritten before its reducer has taken it.
