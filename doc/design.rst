@@ -57,8 +57,9 @@ sm_spad     32 ``sm_ram_sp`` banks with one ``sm_spad_arb`` each
 sm_ntt      ``sm_ntt_seed``, ``sm_ntt_geom``, ``sm_ntt_addr``,
             ``sm_ntt_twiddle``, ``sm_ntt_datapath`` with 16
             ``sm_ntt_butterfly``
-sm_mac      four ``sm_mac_port`` and ``sm_mac_core`` with ``sm_mac_acc``,
-            two ``sm_mac_red`` and ``sm_mac_out``
+sm_mac      four ``sm_mac_port`` and ``sm_mac_core`` with four
+            ``sm_mac_lanes``, ``sm_mac_acc``, two ``sm_mac_red`` and
+            ``sm_mac_out``
 sm_bconv    ``sm_bconv_feed``, ``sm_bconv_in``, ``sm_bconv_array`` with 17
             ``sm_bconv_pe``, ``sm_scale`` with two ``sm_scale_red``,
             ``sm_bconv_wr``
@@ -648,10 +649,10 @@ word one.
 Lanes and lazy sums
 ~~~~~~~~~~~~~~~~~~~
 
-The core has ``2 * BUTTERFLIES`` lanes in ``BUTTERFLIES / 4`` groups of eight,
-one lane per coefficient of a word. A lane is a 32x32 multiply between
-registered operands and a registered 64-bit product, so nothing follows the
-multiply in its stage. All three operations use the same lanes, and in a
+The core has ``2 * BUTTERFLIES`` lanes in ``BUTTERFLIES / 4`` groups of eight
+(``sm_mac_lanes``), one lane per coefficient of a word. A lane is a 32x32
+multiply between registered operands and a registered 64-bit product, so
+nothing follows the multiply in its stage. All three operations use the same lanes, and in a
 phase product j runs on group ``j mod G``, with G the number of groups.
 
 ========= =============================== ================================ ===============
