@@ -26,8 +26,9 @@ Targets not yet measured
   pass in ``make test`` and decrypt correctly.
 - ``make synth`` of the whole default build has not completed. Unit syntheses
   were run: ``sm_modmul`` closes at 360 MHz with 577 ps of setup slack before
-  placement (data pins only). sm_mac synthesizes to about 956,000 cells, far
-  more than planned, and needs a look at its multipliers.
+  placement (data pins only). The unit synthesis of the rebuilt sm_mac
+  (``syn/run_synth.sh -t sm_mac``) has not completed yet. The previous sm_mac,
+  with two multiplier sets, synthesized to about 956,000 cells.
 
 Verification
 ------------
