@@ -1,7 +1,7 @@
 """Bench builds and cases for the measurement scripts outside pytest."""
 import subprocess
 
-from conftest import BUILD, BUILDS, CASE_SPECS, ROOT, run_logged, verilate
+from conftest import BUILD, BUILDS, CASE_SPECS, ROOT, _digest, run_logged, verilate
 
 FILE_LISTS = ["rtl/sm_top.f", "rtl/sm_chk.f", "dv/perf/perf.f", "dv/tb/tb.f"]
 
@@ -13,12 +13,17 @@ def build_bench(build):
 
 def make_case(name, seed):
     directory = BUILD / "perf_cases" / f"{name}_s{seed}"
-    if (directory / "case.cfg").exists():
+    # regenerate when the spec or the model changed since the last run
+    sources = [CASE_SPECS / f"{name}.json"] + sorted((ROOT / "dv" / "model").rglob("*.py"))
+    digest = _digest(sources, [str(seed)])
+    stamp = directory.parent / f"{name}_s{seed}.stamp"
+    if (directory / "case.cfg").exists() and stamp.exists() and stamp.read_text() == digest:
         return directory
     directory.mkdir(parents=True, exist_ok=True)
+    log = directory.parent / f"{name}_s{seed}.gen.log"
     code, out = run_logged(["python3", ROOT / "dv/model/gen_case.py", "--case", name,
-                            "--out", directory, "--seed", seed],
-                           directory.parent / f"{name}_s{seed}.gen.log", timeout=3600)
+                            "--out", directory, "--seed", seed], log, timeout=3600)
     if code != 0:
-        raise RuntimeError(f"case generation failed for {name} seed {seed}")
+        raise RuntimeError(f"case generation failed for {name} seed {seed}, see {log}")
+    stamp.write_text(digest)
     return directory
