@@ -140,28 +140,6 @@ def selftest_bench():
     return get
 
 
-# the bench around a behavioural stand-in of sm_top, to test the bench itself
-STANDIN_BUILDS = {
-    256: dict(AXI_DATA_W=256),
-    128: dict(BUTTERFLIES=8, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=128),
-}
-
-
-@pytest.fixture(scope="session")
-def standin_bench():
-    """Returns a function that builds tb_top around the stand-in for one data width."""
-
-    def get(width):
-        key = f"standin_{width}"
-        if key not in _binaries:
-            _binaries[key] = verilate(BUILD / f"tb_{key}", "tb_top",
-                                      ["dv/tb/selftest/standin.f"], STANDIN_BUILDS[width],
-                                      ("dv/tb/*.svh",))
-        return _binaries[key]
-
-    return get
-
-
 def case_spec(name):
     with open(CASE_SPECS / f"{name}.json") as handle:
         return json.load(handle)

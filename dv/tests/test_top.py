@@ -141,45 +141,26 @@ CASE_TESTS = [
 ]
 
 
-def case_test_param(test, name, extra):
+# the same scenarios on the 128-bit port, where every limb moves in twice the beats
+NARROW_CASE_TESTS = [entry for entry in CASE_TESTS if entry[0] != "chained_commands"]
+NARROW_CASE_TESTS += [("chained_commands", "two_sets", []), ("chained_commands", "e2e_seed01", [])]
+
+
+def case_test_param(test, name, extra, build="default"):
     marks = [pytest.mark.slow] if is_slow(name) else []
-    return pytest.param(test, name, extra, id=f"{test}-{name}", marks=marks)
+    suffix = "" if build == "default" else f"-{build}"
+    return pytest.param(test, name, extra, build, id=f"{test}-{name}{suffix}", marks=marks)
 
 
-@pytest.mark.parametrize("test,name,extra", [case_test_param(*entry) for entry in CASE_TESTS])
-def test_directed_case(test, name, extra, bench, make_case, tb_seed, sim_timeout):
-    binary = bench("default")
+@pytest.mark.parametrize("test,name,extra,build",
+                         [case_test_param(*entry) for entry in CASE_TESTS]
+                         + [case_test_param(*entry, "narrow") for entry in NARROW_CASE_TESTS])
+def test_directed_case(test, name, extra, build, bench, make_case, tb_seed, sim_timeout):
+    binary = bench(build)
     case_dir = make_case(name, tb_seed)
-    log = BUILD / "tb_default" / f"{test}_{name}_s{tb_seed}.log"
+    log = BUILD / f"tb_{build}" / f"{test}_{name}_s{tb_seed}.log"
     simulate(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
              sim_timeout)
-
-
-# The bench against the behavioural stand-in of sm_top. The stand-in replays
-# the expected outputs, so these runs test the bench and not the engine.
-STANDIN_CASES = [("mulrelin_l1", 256), ("two_sets", 256), ("e2e_seed01", 256), ("mulrelin_l1", 128)]
-
-
-@pytest.mark.parametrize("name,width", STANDIN_CASES)
-def test_standin_case(name, width, standin_bench, make_case, tb_seed):
-    binary = standin_bench(width)
-    case_dir = make_case(name, tb_seed)
-    log = BUILD / f"tb_standin_{width}" / f"{name}_s{tb_seed}.log"
-    simulate(binary, log, [f"+case={case_dir}"] + seed_args(tb_seed), 1800)
-    decrypt(case_dir, log.with_suffix(".decrypt.log"))
-
-
-STANDIN_TESTS = PLAIN_TESTS + sorted({entry[0] for entry in CASE_TESTS})
-
-
-@pytest.mark.parametrize("width", [256, 128])
-@pytest.mark.parametrize("test", STANDIN_TESTS)
-def test_standin_directed(test, width, standin_bench, make_case, tb_seed):
-    binary = standin_bench(width)
-    name = "e2e_seed01" if test == "chained_commands" else "mulrelin_l1"
-    case_dir = make_case(name, tb_seed)
-    log = BUILD / f"tb_standin_{width}" / f"{test}_s{tb_seed}.log"
-    simulate(binary, log, [f"+test={test}", f"+case={case_dir}"] + seed_args(tb_seed), 1800)
 
 
 # bench self-test against a register model and a random AXI4 master
