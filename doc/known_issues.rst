@@ -53,6 +53,16 @@ Verification
   exactly what ``draw.py`` gives on that commit, and every recorded result
   comes from a later run.
 
+- ``test_slverr_column`` hits the sm_bconv withdrawal described under Design.
+  Three of its nine points (``TEN2.1-b5-default``, ``CP2.0-b3-fast_in_order``
+  and ``Z1.5-b30-default``) stop with ``u_sm_spad_chk.g_port[6].a_hold`` on
+  the tile read port, so their record, halt and resume checks do not run.
+  The test marks exactly this assertion as an expected failure and fails on
+  any other error. With seed 1 the first point stops at cycle 128,023, after
+  SLVERR on the fifth burst of c2 limb 1 in the ``TEN`` region (read by
+  SCALE_A of c2). The other six points pass, one of them with 32 output
+  bursts issued before the error.
+
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the
   product mod p, did not finish within five minutes per prime with any engine

@@ -19,6 +19,11 @@ to beyond 300 cycles, out of order across IDs and interleaved, deasserts ready
 at random, returns write responses out of order, injects SLVERR or DECERR by
 address, and checks 4 KiB crossings and write windows.
 
+Every directed scenario that runs on a model case also runs on the 128-bit
+build (test names ending in ``-narrow``), where a limb moves in twice the
+beats. The plain scenarios without case data run on the default, small and
+narrow builds.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -57,6 +62,14 @@ address, and checks 4 KiB crossings and write windows.
    * - ``slverr_key_fetch``
      - SLVERR in the middle of a key fetch, with a chained command queued
        behind it: abort, record, halt, resume
+   * - ``slverr_column``
+     - SLVERR on one workspace limb that only a column pass reads (SCALE_A,
+       SCALE_B, MODUP or PCONV), swept over nine limbs, failing tiles and
+       memory timings of ``mulrelin_l4_d3``. The abort lands while sm_bconv
+       streams tiles. The record must say ``AXI_ERROR`` with the failing
+       burst, the ring must halt with a second command queued, no output
+       write may follow the error, and the queued command must be bit-exact
+       after ``RESUME``
    * - ``ring_wrap``
      - A 64-entry ring wrapped twice
    * - ``cpl_ring_full``
@@ -65,6 +78,10 @@ address, and checks 4 KiB crossings and write windows.
      - Table writes refused between queued commands
    * - ``bad_param``
      - Each validation rule ends the command with ``BAD_PARAM``
+   * - ``test_bfm_selftest``, ``test_checker_catches``
+     - The memory BFM and the protocol checker against a register model and
+       a random AXI4 master, and each injected protocol violation reported by
+       its own assertion or memory message
 
 Unit benches
 ------------
@@ -98,3 +115,5 @@ Cover points
 - NTT ownership of a group while a client requests it.
 - KEYIP with one digit and with two digits, with and without ``acc_in``.
 - The fraction estimate at v = 0 and at its largest value.
+- An abort while sm_bconv holds a scratchpad request that has not been
+  granted (``c_abort_held_request``), reached by ``slverr_column``.

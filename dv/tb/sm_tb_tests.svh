@@ -709,6 +709,141 @@ task test_axi_error(string target, bit write);
   finish_case();
 endtask
 
+// First limb of a workspace region, in limbs from WS_BASE, and the limbs of
+// one polynomial in it
+task ws_region(string region, set_t set, output longint unsigned first,
+               output longint unsigned poly_limbs, output int unsigned polys);
+  longint unsigned lift;
+  longint unsigned ten;
+  longint unsigned z;
+  longint unsigned cp;
+  longint unsigned ext;
+  longint unsigned accp;
+  lift = 0;
+  ten  = lift + 4 * set.k;
+  z    = ten + 3 * (set.l + set.k);
+  cp   = z + 3 * set.k;
+  ext  = cp + 3 * set.l;
+  accp = ext + set.dnum * (set.l + set.alpha);
+  if (region == "TEN") begin
+    first = ten;
+    poly_limbs = set.l + set.k;
+    polys = 3;
+  end else if (region == "Z") begin
+    first = z;
+    poly_limbs = set.k;
+    polys = 3;
+  end else if (region == "CP") begin
+    first = cp;
+    poly_limbs = set.l;
+    polys = 3;
+  end else if (region == "ACCP") begin
+    first = accp;
+    poly_limbs = set.alpha;
+    polys = 2;
+  end else begin
+    fail({"no column-pass input region ", region});
+  end
+endtask
+
+// SLVERR on one workspace limb that only a column pass reads (SCALE_A reads
+// TEN, SCALE_B reads Z, MODUP reads c2' in CP, PCONV reads ACCP), so the
+// abort meets the converter while it streams tiles. A copy of the command
+// waits in the ring and must not start before RESUME.
+task test_slverr_column();
+  reg_step_t steps[$];
+  desc_t desc;
+  desc_t second;
+  set_t set;
+  window_t window;
+  check_word_t expected[$];
+  string region;
+  int unsigned poly;
+  int unsigned limb;
+  int unsigned polys;
+  longint unsigned first;
+  longint unsigned poly_limbs;
+  longint unsigned lb;
+  longint unsigned ws_base;
+  bit [31:0] info;
+  need_case();
+  if (!$value$plusargs("ws_region=%s", region)) region = "TEN";
+  if (!$value$plusargs("ws_poly=%d", poly)) poly = 2;
+  if (!$value$plusargs("ws_limb=%d", limb)) limb = 0;
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  if (desc.op[7:0] != OP_MUL_RELIN) fail("the first command of the case is not MUL_RELIN");
+  expected_output(desc, set, expected);
+
+  // the failing limb
+  ws_region(region, set, first, poly_limbs, polys);
+  if (poly >= polys || limb >= poly_limbs)
+    fail($sformatf(
+         "%s holds %0d polynomials of %0d limbs, no limb %0d of polynomial %0d",
+         region,
+         polys,
+         poly_limbs,
+         limb,
+         poly
+         ));
+  if (region == "CP" && poly != 2) fail("only c2' in CP is read by a column pass (MODUP)");
+  lb = limb_bytes(set);
+  ws_base = {32'(shadow_value(REG_WS_BASE_HI)), 32'(shadow_value(REG_WS_BASE_LO))} & ADDR_MASK;
+  window.lo = ws_base + (first + poly * poly_limbs + limb) * lb;
+  window.hi = window.lo + lb;
+  u_mem.err_rd_enable = 1'b1;
+  u_mem.err_rd_window = window;
+  u_mem.err_rd_matches = 0;
+  $display("[%0t] TB error on %s polynomial %0d limb %0d at 0x%010h, burst %0d, response %0d",
+           $time, region, poly, limb, window.lo, u_mem.err_after, u_mem.err_resp);
+
+  // the failing command and a clean copy behind it
+  u_mem.clear_counters();
+  u_mem.watch_enable = 1'b1;
+  u_mem.watch_window.lo = desc.addr_out;
+  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  second = desc;
+  second.tag = desc.tag ^ 32'h8000_0000;
+  write_desc(1, second);
+  expected_tags.push_back(desc.tag);
+  expected_tags.push_back(second.tag);
+  submit(2);
+  wait_records(1, timeout_cycles);
+  if (u_mem.error_events.size() == 0)
+    fail($sformatf("no read of %s limb 0x%010h got the error (%0d bursts matched)", region,
+                   window.lo, u_mem.err_rd_matches));
+  if (u_mem.error_events[0].write || !overlaps(u_mem.error_events[0].addr, 1, window))
+    fail($sformatf("first error at 0x%010h is not a read of the chosen limb",
+                   u_mem.error_events[0].addr));
+  info = err_info_word(1'b0, u_mem.err_resp);
+  expect_record(0, desc.tag, RECORD_AXI_ERROR, info, u_mem.error_events[0].addr,
+                "column pass error record");
+  $display("[%0t] TB %0d output bursts issued, the error came at cycle %0d", $time,
+           u_mem.aw_watch_count, u_mem.error_events[0].cycle);
+
+  // halted with the copy still in the ring
+  push_err_regs(steps, info, u_mem.error_events[0].addr);
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));
+  steps.push_back(step_expect(REG_IRQ_STATUS, IRQ_HALT, IRQ_HALT));
+  steps.push_back(step_expect(REG_CMD_TAIL, 32'h2));
+  steps.push_back(step_expect(REG_CPL_TAIL, 32'h1));
+  reg_script(steps, "halted after a column pass error");
+  if ((shadow_value(REG_IRQ_ENABLE) & IRQ_HALT) != 0 && irq !== 1'b1)
+    fail("irq low while halted with IRQ_ENABLE.HALT set");
+  expect_no_fetch(5000, 1, "halted after a column pass error");
+
+  // the copy runs after RESUME and must be bit-exact
+  u_mem.err_rd_enable = 1'b0;
+  u_mem.watch_enable  = 1'b0;
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'h5A5A_5A5A);
+  resume();
+  wait_records(2, timeout_cycles);
+  expect_record(1, second.tag, RECORD_DONE, 32'h0, 64'h0, "command after RESUME");
+  compare_words(expected, "output after a column pass error");
+  finish_case();
+endtask
+
 task test_ring_wrap();
   desc_t desc;
   set_t set;
@@ -916,6 +1051,7 @@ task run_test(string name);
   else if (name == "slverr_output_write") test_axi_error("out", 1'b1);
   else if (name == "slverr_workspace_read") test_axi_error("ws", 1'b0);
   else if (name == "slverr_workspace_write") test_axi_error("ws", 1'b1);
+  else if (name == "slverr_column") test_slverr_column();
   else if (name == "ring_wrap") test_ring_wrap();
   else if (name == "ring_wrap64") test_ring_wrap64();
   else if (name == "cpl_ring_full") test_cpl_ring_full();

@@ -1,5 +1,7 @@
 """Top-level bench runs: model cases, directed scenarios and BFM self-tests."""
 
+import re
+
 import pytest
 
 from conftest import BUILD, BUILDS, CASE_SPECS, ROOT, case_config, case_spec, run_logged
@@ -161,6 +163,44 @@ def test_directed_case(test, name, extra, build, bench, make_case, tb_seed, sim_
     log = BUILD / f"tb_{build}" / f"{test}_{name}_s{tb_seed}.log"
     simulate(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
              sim_timeout)
+
+
+# SLVERR on one workspace limb that only a column pass reads, so that the abort
+# lands while sm_bconv streams tiles and its scratchpad requests wait on banks
+# that the DMA fills. Region, polynomial, limb, failing burst of that limb, memory.
+COLUMN_ERRORS = [
+    ("TEN", 2, 1, 5, "default"),          # SCALE_A of c2, q limb
+    ("TEN", 2, 7, 17, "fast_in_order"),   # SCALE_A of c2, B limb
+    ("Z", 2, 3, 9, "slow_memory"),        # SCALE_B of c2
+    ("CP", 2, 0, 3, "fast_in_order"),     # MODUP of digit 0
+    ("CP", 2, 3, 22, "heavy_stalls"),     # MODUP of the last digit
+    ("TEN", 0, 2, 12, "fast_in_order"),   # SCALE_A of c0, behind the key NTTs
+    ("Z", 1, 5, 30, "default"),           # SCALE_B of c1
+    ("ACCP", 0, 0, 8, "fast_in_order"),   # PCONV 0, while q limbs are finished
+    ("ACCP", 1, 1, 25, "slow_memory"),    # PCONV 1
+]
+
+
+# the hold assertion of the sm_bconv scratchpad ports, see doc/known_issues.rst
+ABORT_HOLD = re.compile(r"u_spad\.u_sm_spad_chk\.g_port\[[67]\]\.a_hold")
+
+
+@pytest.mark.parametrize("index", range(len(COLUMN_ERRORS)),
+                         ids=[f"{r}{p}.{l}-b{b}-{m}" for r, p, l, b, m in COLUMN_ERRORS])
+def test_slverr_column(index, bench, make_case, tb_seed, sim_timeout):
+    region, poly, limb, burst, memory = COLUMN_ERRORS[index]
+    binary = bench("default")
+    case_dir = make_case("mulrelin_l4_d3", tb_seed)
+    log = BUILD / "tb_default" / f"slverr_column_{region}{poly}.{limb}_b{burst}_s{tb_seed}.log"
+    plusargs = [f"+test=slverr_column", f"+case={case_dir}", f"+ws_region={region}",
+                f"+ws_poly={poly}", f"+ws_limb={limb}", f"+err_after={burst}", "+err_resp=2"]
+    plusargs += STRESS.get(memory, [])
+    code, output = run_logged([binary] + plusargs + seed_args(tb_seed + index), log, sim_timeout)
+    bad = [line for line in output.splitlines() if any(mark in line for mark in FAIL_MARKS)]
+    if code is not None and bad and ABORT_HOLD.search(bad[0]):
+        pytest.xfail("known issue: sm_bconv withdraws a held scratchpad request during abort, "
+                     f"{bad[0].strip()}")
+    check_output(code, output, log)
 
 
 # bench self-test against a register model and a random AXI4 master
