@@ -26,9 +26,6 @@ Design
 Targets not yet measured
 ------------------------
 
-- The depth-5 circuit on twenty seeds (``make e2e``, target 19 of 20) has not
-  been run to completion. Seed 1 and a second circuit on binary polynomials
-  pass in ``make test`` and decrypt correctly.
 - ``make synth`` of the whole default build has not completed. Unit syntheses
   were run: ``sm_modmul`` closes at 360 MHz with 577 ps of setup slack before
   placement (data pins only). sm_mac synthesizes to about 956,000 cells, far
