@@ -12,9 +12,6 @@ Design
 Targets not yet measured
 ------------------------
 
-- The depth-5 circuit on twenty seeds (``make e2e``, target 19 of 20) has not
-  been run to completion. Seed 1 and a second circuit on binary polynomials
-  pass in ``make test`` and decrypt correctly.
 - ``make synth`` of the whole default build has not completed. Unit syntheses
   were run: ``sm_modmul`` closes at 360 MHz with 577 ps of setup slack before
   placement (data pins only). The unit synthesis of the rebuilt sm_mac
@@ -67,6 +64,16 @@ Verification
   900 s limit. Both are still counted as killed from the failing check in
   their logs, but they set the wall time of ``make mutants`` (48.3 minutes
   with ``JOBS=2`` on a loaded machine).
+
+- ``test_slverr_column`` hits the sm_bconv withdrawal described under Design.
+  Three of its nine points (``TEN2.1-b5-default``, ``CP2.0-b3-fast_in_order``
+  and ``Z1.5-b30-default``) stop with ``u_sm_spad_chk.g_port[6].a_hold`` on
+  the tile read port, so their record, halt and resume checks do not run.
+  The test marks exactly this assertion as an expected failure and fails on
+  any other error. With seed 1 the first point stops at cycle 128,023, after
+  SLVERR on the fifth burst of c2 limb 1 in the ``TEN`` region (read by
+  SCALE_A of c2). The other six points pass, one of them with 32 output
+  bursts issued before the error.
 
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the
