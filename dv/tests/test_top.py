@@ -181,10 +181,6 @@ COLUMN_ERRORS = [
 ]
 
 
-# the hold assertion of the sm_bconv scratchpad ports, see doc/known_issues.rst
-ABORT_HOLD = re.compile(r"u_spad\.u_sm_spad_chk\.g_port\[[67]\]\.a_hold")
-
-
 @pytest.mark.parametrize("index", range(len(COLUMN_ERRORS)),
                          ids=[f"{r}{p}.{l}-b{b}-{m}" for r, p, l, b, m in COLUMN_ERRORS])
 def test_slverr_column(index, bench, make_case, tb_seed, sim_timeout):
@@ -196,10 +192,6 @@ def test_slverr_column(index, bench, make_case, tb_seed, sim_timeout):
                 f"+ws_poly={poly}", f"+ws_limb={limb}", f"+err_after={burst}", "+err_resp=2"]
     plusargs += STRESS.get(memory, [])
     code, output = run_logged([binary] + plusargs + seed_args(tb_seed + index), log, sim_timeout)
-    bad = [line for line in output.splitlines() if any(mark in line for mark in FAIL_MARKS)]
-    if code is not None and bad and ABORT_HOLD.search(bad[0]):
-        pytest.xfail("known issue: sm_bconv withdraws a held scratchpad request during abort, "
-                     f"{bad[0].strip()}")
     check_output(code, output, log)
 
 
