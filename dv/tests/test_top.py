@@ -1,7 +1,5 @@
 """Top-level bench runs: model cases, directed scenarios and BFM self-tests."""
 
-import re
-
 import pytest
 
 from conftest import BUILD, BUILDS, CASE_SPECS, ROOT, case_config, case_spec, run_logged
