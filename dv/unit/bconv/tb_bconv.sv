@@ -163,6 +163,16 @@ module tb_bconv;
     if (errors <= 20) $display("[%0d] ERROR %s", cycle, msg);
   endtask
 
+  // Stop at the first error, because a pass that failed can leave the
+  // converter busy and the next pass would wait for it without end.
+  always @(posedge clk) begin
+    if (errors != 0 || failed != 0) begin
+      $display("FAIL stopped at the first error");
+      $display("%0d passed, %0d failed", passed, (failed == 0) ? 1 : failed);
+      $finish;
+    end
+  end
+
   // constant RAM: data two cycles after the request
   logic [12:0] crd_addr_q;
   logic [31:0] crd_data_q;
@@ -389,7 +399,9 @@ module tb_bconv;
     pass_logn     <= 5'(logn);
     pass_in_base  <= AXI_ADDR_W'(in_base);
     pass_out_base <= AXI_ADDR_W'(out_base);
-    while (!pass_ready) @(negedge clk);
+    start = cycle;
+    while (!pass_ready && cycle - start < TIMEOUT) @(negedge clk);
+    if (!pass_ready) fail("no pass_ready before the cycle watchdog");
     @(negedge clk);
     pass_valid <= 1'b0;
     pass_kind  <= 3'($urandom);
@@ -442,7 +454,8 @@ module tb_bconv;
     @(negedge clk);
     if (done_seen != 1) fail($sformatf("%0d pass_done pulses", done_seen));
     if (!idle) fail("not idle after pass_done");
-    while (dma_busy) @(negedge clk);
+    while (dma_busy && cycle - start < TIMEOUT) @(negedge clk);
+    if (dma_busy) fail("DMA still busy at the cycle watchdog");
     in_pass = 1'b0;
     compare(out_base, n_out, logn, bad);
     if (bad != 0) fail($sformatf("%0d output words differ", bad));

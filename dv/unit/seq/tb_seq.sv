@@ -868,6 +868,17 @@ module tb_seq #(
     cpl_ready <= chance(50);
   end
 
+  // Stop at the first error. A command that failed can leave the sequencer
+  // waiting on a pass that never comes, and the next command would hang.
+  always @(posedge clk) begin
+    if (errors != 0) begin
+      $display("cmd %0d (op %0d set %0d): FAIL, stopped at the first error", cmd_index, cur[0],
+               cur[1]);
+      $display("RESULT %0d %0d", passed, (failed == 0) ? 1 : failed);
+      $finish;
+    end
+  end
+
   initial begin
     string dir;
     int seed;
@@ -938,7 +949,12 @@ module tb_seq #(
       cmd_addr_key <= cur[4][AW-1:0];
       cmd_addr_out <= cur[5][AW-1:0];
       ws_base      <= cur[6][AW-1:0];
-      do @(posedge clk); while (!(cmd_valid && cmd_ready));
+      wait_cycles = 0;
+      do begin
+        @(posedge clk);
+        wait_cycles++;
+      end while (!(cmd_valid && cmd_ready) && wait_cycles < cmd_timeout);
+      if (wait_cycles >= cmd_timeout) fail("command not accepted");
       cmd_valid  <= 1'b0;
       cmd_opcode <= 8'hxx;
       cmd_addr_a <= 'x;
