@@ -683,6 +683,11 @@ module tb_dma;
       fail("port ready or request valid in reset");
   end
 
+  // idle in the first cycle after every reset
+  always @(posedge clk) begin
+    if (rst_n && was_reset && !idle) fail("not idle in the first cycle after reset");
+  end
+
   // no transfer is taken during abort
   always @(posedge clk) begin
     if (rst_n && abort && (|x_ready)) fail("transfer port ready during abort");
@@ -937,13 +942,12 @@ module tb_dma;
     err_clear = 1'b0;
     default_knobs();
 
+    // random transfers, descriptors and records
+    start_phase("random traffic");
     rst_n = 1'b0;
     step(5);
     rst_n <= 1'b1;
     step(2);
-
-    // random transfers, descriptors and records
-    start_phase("random traffic");
     traffic(150, 3000000);
     clear_errors();
     checks++;
@@ -1011,6 +1015,62 @@ module tb_dma;
     rst_n <= 1'b1;
     step(1);
     default_knobs();
+    traffic(30, 2000000);
+    clear_errors();
+    end_phase();
+
+    // A read error on the first transfer after a reset, then an abort. The
+    // abort must finish with no write burst ever sent since the reset.
+    start_phase("read error after reset");
+    desc_on = 0;
+    rst_n <= 1'b0;
+    step(1);
+    forget();
+    desc_pend = 0;
+    rec_pend  = 0;
+    u_mem.clear_errors();
+    step(4);
+    rst_n <= 1'b1;
+    step(4);
+    checks++;
+    if (!idle) fail("not idle 4 cycles after reset");
+
+    reads_only = 1;
+    issue_pct  = 100;
+    left[0]    = 1;
+    left[1]    = 0;
+    do @(posedge clk); while (!x_valid[0]);
+    for (longint g = pend[0].addr / 512; g <= (pend[0].addr + 32 * pend[0].words - 1) / 512; g++)
+      u_mem.mark_bad(g * 512, 2'b10);
+    begin
+      int t = 0;
+      while (!err_valid && t < 20000) begin
+        @(posedge clk);
+        t++;
+      end
+      checks++;
+      if (!err_valid) fail("read error not captured");
+
+      abort <= 1'b1;
+      t = 0;
+      while ((!idle || u_mem.busy_count() != 0) && t < 50000) begin
+        @(posedge clk);
+        t++;
+      end
+      checks++;
+      if (t >= 50000) fail($sformatf("abort after a read error not idle after %0d cycles", t));
+      step(20);
+      checks++;
+      if (!idle || u_mem.busy_count() != 0) fail("activity after idle during abort");
+    end
+    forget();
+    abort <= 1'b0;
+    @(posedge clk);
+    u_mem.clear_bad();
+    reads_only = 0;
+    default_knobs();
+    clear_errors();
+    desc_on = 1;
     traffic(30, 2000000);
     clear_errors();
     end_phase();
