@@ -33,6 +33,7 @@ module sm_ntt_chk #(
     input [ 4:0] seed_pc,
     input        seed_valid,
     input        seed_release,
+    input [ 1:0] open_count,
     input        wr_last
 );
 
@@ -122,6 +123,10 @@ module sm_ntt_chk #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     idle |-> !rd_any && !wr_any && !spad_own && open_passes == 0);
+  a_own_open_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) open_passes == 0 |-> !spad_own);
+  a_open_count :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count <= open_passes);
 
   // scratchpad port
   a_read_banks :
@@ -211,5 +216,6 @@ bind sm_ntt sm_ntt_chk #(
     .seed_pc      (u_seed.pc_reg),
     .seed_valid   (seed_valid),
     .seed_release (seed_release),
+    .open_count   (open_reg),
     .wr_last      (wr_last_reg)
 );
