@@ -892,7 +892,9 @@ module tb_seq #(
     if ($test$plusargs("perf")) begin
       perf = 1'b1;
       ready_pct = 100;
-      cmd_timeout = 40000000;
+      // About twice the 2.07 M cycles that 1.3 times the butterfly bound
+      // allows the perf case, so that a hung command ends within a minute.
+      cmd_timeout = 4000000;
     end
     $readmemh({dir, "/cfg.hex"}, cfg_mem);
     $readmemh({dir, "/sets.hex"}, set_mem);
