@@ -50,27 +50,16 @@ Verification
   eight, 2^8 with sixteen). sm_seq refuses these sizes. The bank proof at
   N = 2^5 therefore runs sm_ntt with a free stand-in for its seed engine, and
   ownership and pass order are checked in simulation only.
-- ``make mutants`` runs the 30 rows of ``dv/mutants/mutants.tsv`` but is not
-  yet part of ``make ci``, and it fails on the current RTL because four rows
-  survive with no check that catches them. Every row is live now that rows
-  are located by text, so ``m09`` and ``m30`` (reported gone while lines were
-  matched by number) are run again. ``m30`` is killed, and ``m09`` (sm_dma_wr
-  marks a write burst in progress on reset, which holds ``idle`` low until the
-  first write beat) survives. The other survivors are ``m17`` (sm_ntt seed
-  program restart one cycle late), ``m20`` (sm_mac multiplier valid on reset)
-  and ``m23`` (sm_bconv table read on reset). Each needs the bench check named
-  in ``dv/mutants/README.rst``. ``m15`` and ``m28`` are proved equivalent with
-  eqy. A first run of all 30 was started before the table was committed. The
-  committed rows are exactly what ``draw.py`` gives on that commit, and every
-  recorded result comes from a later run.
-- An earlier result for ``m28`` came from the ``sat`` strategy of eqy, which
-  passes any difference held in a register. It has been proved again under
-  the ``sby`` strategy, which the runner now uses for every proof.
-- ``tb_bconv`` after a cycle watchdog and several ``tb_seq`` cases after
-  their first error do not end, so ``m21`` and ``m26`` run into the runner's
-  900 s limit. Both are still counted as killed from the failing check in
-  their logs, but they set the wall time of ``make mutants`` (48.3 minutes
-  with ``JOBS=2`` on a loaded machine).
+- ``make mutants`` is not yet part of ``make ci``. Its last full run
+  (``make mutants JOBS=4``, 27.5 minutes on a loaded machine) failed with
+  ``m31`` and ``m32`` surviving. ``a_open_count`` in ``sm_ntt_chk`` was added
+  after it and kills ``m31`` on a copy, and ``m32`` is waived as equivalent
+  with its reason in the table, because an eqy proof of ``sm_bconv_ctl`` did
+  not get past reading the design. A full run with both changes has not been
+  completed, so no passing run of ``make mutants`` exists yet.
+- ``m35`` ran into the runner's 900 s limit in that run, because the perf
+  case of ``tb_seq`` then waited 40 M cycles for a hung command. It now waits
+  4 M cycles, but this has not been run on ``m35``.
 
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the
