@@ -29,10 +29,17 @@ Targets not yet measured
 - The depth-5 circuit on twenty seeds (``make e2e``, target 19 of 20) has not
   been run to completion. Seed 1 and a second circuit on binary polynomials
   pass in ``make test`` and decrypt correctly.
-- ``make synth`` of the whole default build has not completed. Unit syntheses
-  were run: ``sm_modmul`` closes at 360 MHz with 577 ps of setup slack before
-  placement (data pins only). sm_mac synthesizes to about 956,000 cells, far
-  more than planned, and needs a look at its multipliers.
+- ``make synth`` of the whole default build has not been run on the reworked
+  sm_mac. Unit syntheses of sm_cmd, sm_dma and sm_seq close at 360 MHz before
+  placement (README). The unit syntheses of sm_spad, sm_ntt, sm_bconv and
+  sm_scale did not finish. The hierarchical flow maps every ``sm_modmul``
+  instance with ABC on its own, about three minutes each with the speed
+  script, so plain mapping of sm_ntt alone would take about three hours.
+- ``make pnr`` has not completed on any unit. sm_seq was placed, its clock tree
+  built with no setup or hold violation, and global routing finished, but
+  detailed routing was stopped. The other units of the layout build were not
+  started, and the synthesized cell count of the whole layout build was not
+  measured.
 
 Verification
 ------------
@@ -60,5 +67,6 @@ Verification
   sm_bconv against independent arithmetic).
 - Coverage (``make coverage``: line, branch and cover points, with the 90 %
   goal) has not been run.
-- The netlist of ``make synth`` has not been simulated, and ``make pnr`` has
-  not been run.
+- ``make gls`` has not been run on a netlist of the whole layout build,
+  because its synthesis did not finish. See the README for the run with the
+  sm_seq netlist in place of its RTL.
