@@ -35,9 +35,11 @@ Targets not yet measured
   sm_scale did not finish. The hierarchical flow maps every ``sm_modmul``
   instance with ABC on its own, about three minutes each with the speed
   script, so plain mapping of sm_ntt alone would take about three hours.
-- ``make pnr`` has not completed on any unit. sm_seq was placed, its clock tree
-  built with no setup or hold violation, and global routing finished, but
-  detailed routing was stopped. The other units of the layout build were not
+- ``make pnr`` has not completed on any unit. sm_seq (``syn/run_pnr.sh -t
+  sm_seq``) was placed at 41 % utilization, its clock tree built with no setup
+  or hold violation, and global routing finished with a worst setup slack of
+  +649 ps and a worst hold slack of +42 ps over both corners (estimated
+  parasitics), but detailed routing was stopped. The other units of the layout build were not
   started, and the synthesized cell count of the whole layout build was not
   measured.
 
