@@ -39,9 +39,11 @@ Targets not yet measured
   sm_seq``) was placed at 41 % utilization, its clock tree built with no setup
   or hold violation, and global routing finished with a worst setup slack of
   +649 ps and a worst hold slack of +42 ps over both corners (estimated
-  parasitics), but detailed routing was stopped. The other units of the layout build were not
-  started, and the synthesized cell count of the whole layout build was not
-  measured.
+  parasitics), but detailed routing was stopped. The other units of the layout
+  build were not started, and the synthesized cell count of the whole layout
+  build was not measured. Because no run reached the final report, the
+  per-corner report (``syn/pnr/signoff.tcl``) and its reader
+  (``syn/pnr/check.py``) have not yet been run on a routed unit.
 
 Verification
 ------------
