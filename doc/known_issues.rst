@@ -72,5 +72,5 @@ Verification
 - Coverage (``make coverage``: line, branch and cover points, with the 90 %
   goal) has not been run.
 - ``make gls`` has not been run on a netlist of the whole layout build,
-  because its synthesis did not finish. See the README for the run with the
-  sm_seq netlist in place of its RTL.
+  because its synthesis did not finish. It passes with the sm_seq netlist in
+  place of its RTL (README).
