@@ -69,9 +69,9 @@ e2e:
 synth:
 	syn/run_synth.sh -p 10
 
-# The reduced build is past 40,000 cells, so it is laid out one unit at a
-# time from the same configuration and SDC. Every unit runs, and any failure
-# fails the target.
+# The reduced build is laid out one unit at a time from the same
+# configuration and SDC (README). Every unit runs, and any failure fails the
+# target.
 PNR_UNITS ?= sm_cmd sm_dma sm_spad sm_seq sm_ntt sm_mac sm_bconv
 
 pnr:
