@@ -8,87 +8,71 @@ list only when the work it names is done and tested.
 Design
 ------
 
+- sm_ntt does not finish a pass when a stage reads for fewer cycles than the
+  twiddle warm-up, which happens below N = 2^6 with four butterflies (2^7 with
+  eight, 2^8 with sixteen). sm_seq refuses these sizes, since log2 N must be
+  12 or more. The bank proof at N = 2^5 therefore runs sm_ntt with a free
+  stand-in for its seed engine.
+- Column passes reach their ideal streaming rate against a 300-cycle memory,
+  but every pass still pays a fixed 660 to 700 cycles for its constant load,
+  the first tile's latency and the last tile's write responses, because
+  consecutive column passes do not overlap. PCONV at l = 1 and N = 2^12 runs at
+  61 % of its ideal rate for this reason (sm_bconv unit bench,
+  ``make test``).
 
 Targets not yet measured
 ------------------------
 
-- ``make synth`` of the whole default build has not completed. Unit syntheses
-  were run: ``sm_modmul`` closes at 360 MHz with 577 ps of setup slack before
-  placement (data pins only). The unit synthesis of the rebuilt sm_mac
-  (``syn/run_synth.sh -t sm_mac``) has not completed yet. The previous sm_mac,
-  with two multiplier sets, synthesized to about 956,000 cells.
+- ``make synth`` of the whole default build has not completed. Two runs of
+  ``syn/run_synth.sh -n full -a -p 10`` were stopped while Yosys was still
+  optimizing the design, because they could not finish within the working
+  time and competed for memory with the test runs. Unit syntheses of sm_cmd,
+  sm_dma and sm_seq close at 360 MHz before placement (README). The unit
+  syntheses of sm_spad, sm_ntt, sm_bconv and sm_scale did not finish: the
+  hierarchical flow maps every ``sm_modmul`` instance with ABC on its own,
+  about three minutes each with the speed script.
+- ``make pnr`` has not completed on any unit. sm_seq (``syn/run_pnr.sh -t
+  sm_seq``) was placed at 41 % utilization, its clock tree built with no setup
+  or hold violation, and global routing finished with a worst setup slack of
+  +649 ps and a worst hold slack of +42 ps over both corners (estimated
+  parasitics), but detailed routing was stopped. The other units of the layout
+  build were not started, and the cell count of the whole layout build was not
+  measured. ``syn/pnr/signoff.tcl`` and ``syn/pnr/check.py`` have not yet read
+  a routed unit.
+- ``make gls`` has not been run on a netlist of the whole layout build,
+  because its synthesis did not finish. It passes with the sm_seq netlist in
+  place of its RTL (README).
+- The twenty-seed run of ``make e2e`` (20 of 20) was measured on the RTL
+  before the sm_mac rework and the sm_bconv changes. Every model case is
+  bit-exact on the current RTL and seed 1 runs in ``make test``, but the
+  twenty seeds have not been run again.
 
 Verification
 ------------
 
-- The read-before-write proof of ``make formal`` checks the whole of sm_seq to
-  40 cycles from reset, which is half of the smallest command (80 cycles for
+- The read-before-write proof has an unbounded part on the scoreboard and the
+  ready bits at a reduced size, and a bounded part on the whole of sm_seq to
+  40 cycles from reset. That is half of the smallest command (80 cycles for
   MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about two
-  minutes on the 40th cycle and each further cycle costs about a quarter
-  more. Only the scoreboard and the ready bits are
-  proven unbounded, at a reduced size. The decoder's slot masks, the routing
-  of completions and the rest of every program are checked in simulation by
-  ``sm_seq_order_chk``.
-- ``make formal`` does not meet its time of about 10 minutes on four cores.
-  The sequencer and command-ring proofs alone took 18 minutes 49 seconds with
-  ``JOBS=4`` on a shared machine, and the bounded ``slot_free`` and
-  ``limb_free`` tasks need 20 and 14 minutes of CPU time. Their depth was kept
-  at 40 cycles rather than cut to fit, because it is already less than one
-  command.
+  minutes on the 40th cycle and each further cycle costs about a quarter more.
+  The rest of every program is checked in simulation by ``sm_seq_order_chk``.
+- ``make formal`` does not meet its aim of about 10 minutes on four cores. The
+  bounded ``slot_free`` and ``limb_free`` tasks of the read-before-write proof
+  need 20 and 14 minutes of CPU time.
 - The command-ring proof is of safety only (no entry skipped, repeated or
   recorded out of order). That every pending entry is eventually recorded is
   shown in simulation, not proven.
-- sm_ntt does not finish a pass when a stage reads for fewer cycles than the
-  twiddle warm-up, which happens below N = 2^6 with four butterflies (2^7 with
-  eight, 2^8 with sixteen). sm_seq refuses these sizes. The bank proof at
-  N = 2^5 therefore runs sm_ntt with a free stand-in for its seed engine, and
-  ownership and pass order are checked in simulation only.
-- ``make mutants`` is not yet part of ``make ci``. Its last full run
-  (``make mutants JOBS=4``, 27.5 minutes on a loaded machine) failed with
-  ``m31`` and ``m32`` surviving. ``a_open_count`` in ``sm_ntt_chk`` was added
-  after it and kills ``m31`` on a copy, and ``m32`` is waived as equivalent
-  with its reason in the table, because an eqy proof of ``sm_bconv_ctl`` did
-  not get past reading the design. A full run with both changes has not been
-  completed, so no passing run of ``make mutants`` exists yet.
-- ``m35`` ran into the runner's 900 s limit in that run, because the perf
-  case of ``tb_seq`` then waited 40 M cycles for a hung command. It now waits
-  4 M cycles, but this has not been run on ``m35``.
-
-- ``test_slverr_column`` hits the sm_bconv withdrawal described under Design.
-  Three of its nine points (``TEN2.1-b5-default``, ``CP2.0-b3-fast_in_order``
-  and ``Z1.5-b30-default``) stop with ``u_sm_spad_chk.g_port[6].a_hold`` on
-  the tile read port, so their record, halt and resume checks do not run.
-  The test marks exactly this assertion as an expected failure and fails on
-  any other error. With seed 1 the first point stops at cycle 128,023, after
-  SLVERR on the fifth burst of c2 limb 1 in the ``TEN`` region (read by
-  SCALE_A of c2). The other six points pass, one of them with 32 output
-  bursts issued before the error.
-
+- The NTT bank proof at N = 2^5 covers little on its own. With four
+  butterflies there is one lane, and a stage's writes come 10 to 15 cycles
+  after its reads, so no cycle at that size holds more than one access. Reads
+  and writes in one cycle are first proven in the ``b4_n8`` task, and several
+  lanes per cycle in ``b8_n7`` and ``b16_n8``. Ownership and pass order are
+  checked in simulation only.
 - The reducer proof shows that the Barrett output is below p for every 12-bit
   prime and every input. The stronger statement, that the output equals the
   product mod p, did not finish within five minutes per prime with any engine
   tried, so it is shown by simulation only (unit benches of sm_ntt, sm_mac and
   sm_bconv against independent arithmetic).
-- ``make coverage`` has not yet completed on one whole-suite run, because the
-  instrumented suite takes longer than an hour on two workers. The first
-  figures come from ``make test COVERAGE=1`` data of all seven unit benches and
-  44 top-level runs on the default and 128-bit builds, collected in parts on
-  the same RTL and read with ``dv/cover/report.py --partial``: 99.9 % of lines
-  (1,482 of 1,484) and 99.9 % of branches (1,455 of 1,457), against 90 % each.
-  The top-level cases of the small, mid and L_MAX builds and the bench
-  self-tests were not in that data. The data predate the split of sm_seq and
-  sm_ntt_seed and the new sm_mac and sm_bconv. After those were merged, nine
-  top-level tests were rerun with coverage only as a check: they pass and hit
-  the same cover points.
-- The cover point ``c_record_page_end`` (design review row 3, a completion
-  record written to the last slot of a 4 KiB page) is never hit. The case
-  layout of the model and the plain bench setup both put a completion ring of
-  at most 16 entries at a page start, so the record half of row 3 has no test.
-  It needs a bench test with a completion ring that reaches the end of a page.
-- ``c_abort_held_request`` of the sm_bconv checker is listed in
-  ``dv/cover/points`` but not yet written, so ``make coverage`` fails on it.
-- Two branch arms were not covered in that data and are not yet explained:
-  the else arm of ``index < REGS`` in ``read_source`` (now in
-  sm_ntt_seed_file) and the default of the state case in sm_bconv.
-- The netlist of ``make synth`` has not been simulated, and ``make pnr`` has
-  not been run.
+- Mutant ``m32`` (sm_bconv_ctl) is waived as equivalent with the reason given
+  in its row of ``dv/mutants/mutants.tsv``. An eqy proof of it did not get past
+  reading the design.
