@@ -5,6 +5,7 @@ localparam longint unsigned PLAIN_CPL_BASE = 'h2_0000;
 localparam longint unsigned PLAIN_WS_BASE = 'h10_0000;
 localparam longint unsigned PLAIN_DATA_BASE = 'h20_0000;
 localparam int unsigned PLAIN_RING_LOG2 = 4;
+localparam longint unsigned PAGE_BYTES = 4096;
 
 typedef struct {
   string       name;
@@ -1040,6 +1041,69 @@ task test_ring_wrap64();
   $display("[%0t] TB ring_wrap64: %0d commands through a 64-entry ring", $time, total);
 endtask
 
+// A 64-entry completion ring of 2 KiB is placed in the upper half of a page,
+// so slot 63 is the last 32 bytes of that page. The only writable window is
+// the ring itself, and each slot is filled with a pattern before its command,
+// so a record that runs long, crosses the page or leaves a word unwritten
+// fails in the memory model or in the record check.
+task test_cpl_ring_page_end();
+  reg_step_t       steps[$];
+  desc_t           desc;
+  window_t         ring;
+  longint unsigned base;
+  longint unsigned slot_addr;
+  int unsigned     total;
+  int unsigned     slot;
+  int unsigned     page_end_records;
+
+  setup_plain_engine();
+  base = PLAIN_CPL_BASE + PAGE_BYTES / 2;
+  steps.push_back(step_write(REG_CTRL, 32'h0));
+  steps.push_back(step_write(REG_CPL_BASE_LO, base[31:0]));
+  steps.push_back(step_write(REG_CPL_LOG2SIZE, 32'd6));
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
+  reg_script(steps, "64-entry completion ring at page offset 0x800");
+  rings_from_shadow();
+  if (cpl_size != 64 || (cpl_base + longint'(cpl_size) * RECORD_BYTES) % PAGE_BYTES != 0)
+    fail("cpl_ring_page_end: ring does not end on a page boundary");
+  ring.lo = cpl_base;
+  ring.hi = cpl_base + longint'(cpl_size) * RECORD_BYTES;
+  u_mem.wr_windows.delete();
+  u_mem.wr_windows.push_back(ring);
+
+  total = 2 * 64 + 3;
+  page_end_records = 0;
+  for (int unsigned i = 0; i < total; i++) begin
+    slot = cpl_seen & (cpl_size - 1);
+    slot_addr = cpl_base + longint'(slot) * RECORD_BYTES;
+    u_mem.fill(slot_addr, RECORD_BYTES / 4, 32'hA5A5_A5A5);
+    desc = plain_desc(32'h0000_0100, 32'hC000_0000 + i);
+    write_desc(cmd_tail, desc);
+    expected_tags.push_back(desc.tag);
+    submit((cmd_tail + 1) & (cmd_size - 1));
+    if (i != 0) resume();
+    wait_records(records_seen + 1, 200000);
+    expect_record(slot, desc.tag, RECORD_BAD_PARAM, 32'h0, 64'h0, "cpl_ring_page_end");
+    if (slot == cpl_size - 1) begin
+      if ((slot_addr + RECORD_BYTES) % PAGE_BYTES != 0)
+        fail($sformatf("cpl_ring_page_end: slot %0d at 0x%010h is not the page end", slot,
+                       slot_addr));
+      page_end_records++;
+      $display("[%0t] TB cpl_ring_page_end: record %0d written at 0x%010h, last slot of the page",
+               $time, i, slot_addr);
+    end
+  end
+  resume();
+  steps.push_back(step_expect(REG_CMD_HEAD, cmd_tail));
+  steps.push_back(step_expect(REG_CPL_TAIL, cpl_seen));
+  reg_script(steps, "after the wraps");
+  if (page_end_records < 2)
+    fail($sformatf("cpl_ring_page_end: %0d records in the last slot", page_end_records));
+  finish_case();
+  $display("[%0t] TB cpl_ring_page_end: %0d records, %0d in the last slot of the page", $time,
+           total, page_end_records);
+endtask
+
 task run_test(string name);
   if (name == "axil_first_cycle_after_reset") test_axil_first_cycle_after_reset();
   else if (name == "bad_param") test_bad_param();
@@ -1054,6 +1118,7 @@ task run_test(string name);
   else if (name == "slverr_column") test_slverr_column();
   else if (name == "ring_wrap") test_ring_wrap();
   else if (name == "ring_wrap64") test_ring_wrap64();
+  else if (name == "cpl_ring_page_end") test_cpl_ring_page_end();
   else if (name == "cpl_ring_full") test_cpl_ring_full();
   else if (name == "table_write_while_active") test_table_write_while_active();
   else if (name == "chained_commands") test_chained_commands();
