@@ -74,6 +74,13 @@ narrow builds.
      - A 64-entry ring wrapped twice
    * - ``cpl_ring_full``
      - The engine waits for completion-ring room
+   * - ``cpl_ring_page_end``
+     - A 64-entry completion ring placed at offset 0x800 of a page and wrapped
+       twice, so 131 records include two in the last 32 bytes of the page.
+       The ring is the only writable window and each slot is filled with a
+       pattern before its record, so every word of every record is checked.
+       Runs on the default, small and narrow builds and hits
+       ``c_record_page_end``
    * - ``table_write_while_active``
      - Table writes refused between queued commands
    * - ``bad_param``
