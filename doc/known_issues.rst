@@ -73,6 +73,14 @@ Verification
   product mod p, did not finish within five minutes per prime with any engine
   tried, so it is shown by simulation only (unit benches of sm_ntt, sm_mac and
   sm_bconv against independent arithmetic).
+- Branches not covered by ``make coverage`` and not excluded: the saturation
+  of the command cycle counter in ``sm_cmd_ring`` (reached only after
+  2^32 - 1 cycles, about 12 s at 360 MHz, which no simulation runs), the
+  default arm of the state case in ``sm_bconv_ctl``, the hold of
+  ``sm_modmul`` when ``en`` is low (every instance ties ``en`` high), the
+  arm of the fold in ``sm_mac_red`` taken when the low 62 bits of a lazy sum
+  plus the fold constant reach 2^62, and a read of a register index past the
+  file in ``sm_ntt_seed_file``.
 - Mutant ``m32`` (sm_bconv_ctl) is waived as equivalent with the reason given
   in its row of ``dv/mutants/mutants.tsv``. An eqy proof of it did not get past
   reading the design.
