@@ -79,7 +79,9 @@ Verification
   default arm of the state case in ``sm_bconv_ctl``, the hold of
   ``sm_modmul`` when ``en`` is low (every instance ties ``en`` high), the
   arm of the fold in ``sm_mac_red`` taken when the low 62 bits of a lazy sum
-  plus the fold constant reach 2^62, and a read of a register index past the
+  plus the fold constant reach 2^62 (by reasoning unreachable, because a sum
+  of at most two products below p^2 and one residue stays below
+  2^63 - 2^31, but neither excluded nor proven), and a read of a register index past the
   file in ``sm_ntt_seed_file``.
 - Mutant ``m32`` (sm_bconv_ctl) is waived as equivalent with the reason given
   in its row of ``dv/mutants/mutants.tsv``. An eqy proof of it did not get past
