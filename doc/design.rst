@@ -1217,10 +1217,10 @@ Measured performance
 ================================== ===============================================
 Figure                             Value
 ================================== ===============================================
-MUL_RELIN, N = 2^14, l = 8,        1,894,691 cycles against a butterfly bound of
-dnum = 2, 300-cycle reads, 10 %    1,591,296, ratio 1.19 (target 1.3)
+MUL_RELIN, N = 2^14, l = 8,        1,849,974 cycles against a butterfly bound of
+dnum = 2, 300-cycle reads, 10 %    1,591,296, ratio 1.163 (target 1.3)
 ready deassertion (``make util``)
-sm_ntt idle in that command        272,315 cycles
+sm_ntt idle in that command        227,598 cycles
 sm_ntt pass, back to back          7,308 cycles at 2^14, 3,452 at 2^13, 1,656 at
 (``make test-unit``)               2^12
 ================================== ===============================================

@@ -74,14 +74,14 @@ design, and the test or run that covers it.
      - medium
      - PCONV runs once the P indices are stored, and FINISH completes each q
        limb after its inverse NTT. No tail remains.
-     - ``make util``: 1.19 times the butterfly bound, no ModDown tail.
+     - ``make util``: 1.163 times the butterfly bound, no ModDown tail.
    * - 8
      - Program order NTT, TENSOR, INTT, NTT leaves sm_ntt idle while TENSOR
        and KEYIP run, about 52 k cycles.
      - medium
      - The forward NTTs of index j + 1 are issued before the inverse NTTs of
        index j, and some key NTTs before SCALE c2.
-     - ``make util``: sm_ntt idle for 272,315 of 1,894,691 cycles.
+     - ``make util``: sm_ntt idle for 227,598 of 1,849,974 cycles.
    * - 9
      - Full synthesis with the scratchpad in flops needs about 8.4 M flops, and
        a fixed 17 x 4 converter cannot shrink for a reduced layout build.
