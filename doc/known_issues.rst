@@ -58,7 +58,8 @@ Verification
   The rest of every program is checked in simulation by ``sm_seq_order_chk``.
 - ``make formal`` does not meet its aim of about 10 minutes on four cores. The
   bounded ``slot_free`` and ``limb_free`` tasks of the read-before-write proof
-  need 20 and 14 minutes of CPU time.
+  need 20 and 14 minutes of CPU time, and the whole target took 29 minutes
+  with ``JOBS=4`` on a shared machine (9 minutes 32 seconds with ``JOBS=8``).
 - The command-ring proof is of safety only (no entry skipped, repeated or
   recorded out of order). That every pending entry is eventually recorded is
   shown in simulation, not proven.
