@@ -60,6 +60,10 @@ Verification
   bounded ``slot_free`` and ``limb_free`` tasks of the read-before-write proof
   need 20 and 14 minutes of CPU time, and the whole target took 29 minutes
   with ``JOBS=4`` on a shared machine (9 minutes 32 seconds with ``JOBS=8``).
+- CI (``.ci/run``) passes in 50 minutes on 8 cores, above the aim of half an
+  hour. It has not been run on 2 cores, where it would take several times
+  longer and may not fit 120 minutes. The test suite alone took 25 minutes of
+  that run.
 - The command-ring proof is of safety only (no entry skipped, repeated or
   recorded out of order). That every pending entry is eventually recorded is
   shown in simulation, not proven.
