@@ -42,11 +42,6 @@ Targets not yet measured
 - ``make gls`` has not been run on a netlist of the whole layout build,
   because its synthesis did not finish. It passes with the sm_seq netlist in
   place of its RTL (README).
-- The twenty-seed run of ``make e2e`` (20 of 20) was measured on the RTL
-  before the sm_mac rework and the sm_bconv changes. Every model case is
-  bit-exact on the current RTL and seed 1 runs in ``make test``, but the
-  twenty seeds have not been run again.
-
 Verification
 ------------
 
