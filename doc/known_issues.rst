@@ -42,6 +42,7 @@ Targets not yet measured
 - ``make gls`` has not been run on a netlist of the whole layout build,
   because its synthesis did not finish. It passes with the sm_seq netlist in
   place of its RTL (README).
+
 Verification
 ------------
 
