@@ -72,7 +72,7 @@ module sm_mac_acc #(
   endfunction
 
   reg [WORD_SUM_W-1:0] acc_reg  [0:ACCS-1];
-  reg [    WIDX_W-1:0] word_reg [0:ACCS-1];
+  reg [    WIDX_W-1:0] word_reg;
   reg [      ACCS-1:0] pend_reg;
 
   // products by accumulator
@@ -151,9 +151,9 @@ module sm_mac_acc #(
 
   always @(posedge clk) begin
     if (in_take) begin
+      word_reg <= in_word;
       for (k = 0; k < ACCS; k = k + 1) begin
-        acc_reg[k]  <= acc_next[k];
-        word_reg[k] <= in_word;
+        acc_reg[k] <= acc_next[k];
       end
     end
   end
@@ -164,7 +164,7 @@ module sm_mac_acc #(
     for (gr = 0; gr < RED_GROUPS; gr = gr + 1) begin : g_red
       assign red_valid[gr] = slot_valid[gr];
       assign red_x[gr*WORD_SUM_W+:WORD_SUM_W] = acc_reg[slot_acc[gr]];
-      assign red_tag[gr*TAG_W+:TAG_W] = {slot_acc[gr], word_reg[slot_acc[gr]]};
+      assign red_tag[gr*TAG_W+:TAG_W] = {slot_acc[gr], word_reg};
     end
   endgenerate
 
