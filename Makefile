@@ -94,8 +94,12 @@ util:
 e2e:
 	cd dv/tests && JOBS=$(JOBS) $(PYTHON) run_e2e.py
 
+# bottom-up, four unit runs side by side (about 3 GB each at most), mapped
+# with the ABC area script, which takes a quarter of the time on multipliers
+SYNTH_JOBS ?= 4
+
 synth:
-	syn/run_synth.sh -p 10
+	syn/run_synth.sh -u -a -j $(SYNTH_JOBS) -n full -p 10
 
 # The reduced build is laid out one unit at a time from the same
 # configuration and SDC (README). Every unit runs, and any failure fails the

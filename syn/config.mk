@@ -12,12 +12,18 @@ export VERILOG_INCLUDE_DIRS = $(or $(SM_INCLUDE_DIRS),$(SM_ROOT)/rtl)
 export VERILOG_DEFINES = -D SM_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(SM_TOP_PARAMS)
 export SDC_FILE = $(SM_ROOT)/syn/constraint.sdc
+export SYNTH_BLACKBOXES = $(SM_BLACKBOXES)
 
 # slang front end; hierarchy kept so that each unit can be reported and
 # the flow stays within memory
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+# The glue of a bottom-up run is flattened around its black-box units, because
+# the flow cannot size a black box when it picks the modules to keep.
+ifneq ($(SM_BLACKBOXES),)
+export SYNTH_HIERARCHICAL = 0
+endif
 export ABC_AREA ?= 0
 export ADDER_MAP_FILE :=
 

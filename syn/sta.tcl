@@ -11,7 +11,9 @@ suppress_msg 1212
 foreach lib $::env(SM_LIB_FILES) {
   read_liberty $lib
 }
-read_verilog $::env(SM_NETLIST)
+foreach netlist $::env(SM_NETLIST) {
+  read_verilog $netlist
+}
 link_design $top
 read_sdc $::env(SM_SDC)
 
