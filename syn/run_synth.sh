@@ -18,7 +18,9 @@
 # with those units as black boxes. The netlists are joined and timed as one
 # design, so the paths between units are timed as in a single run. We do this
 # because Yosys maps every unit instance on its own, and a single run of the
-# whole default build holds one core for several hours.
+# whole default build holds one core for several hours. The largest units
+# start first. SM_UNITS can name fewer units, and the rest are then
+# synthesized with the glue.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -33,7 +35,7 @@ bottom_up=0
 unit_jobs=4
 blackboxes=
 netlist_only=0
-units=${SM_UNITS:-sm_cmd sm_dma sm_spad sm_ntt sm_mac sm_bconv sm_seq}
+units=${SM_UNITS:-sm_mac sm_ntt sm_bconv sm_spad sm_dma sm_cmd sm_seq}
 
 while getopts "t:n:f:G:p:s:akuj:b:N" opt; do
   case $opt in
