@@ -10,4 +10,5 @@ rtl/mac/sm_mac_chk.sv
 rtl/bconv/sm_bconv_chk.sv
 rtl/seq/sm_seq_chk.sv
 rtl/seq/sm_seq_order_chk.sv
+rtl/cmd/sm_cmd_ring_model_chk.sv
 rtl/cmd/sm_cmd_ring_chk.sv

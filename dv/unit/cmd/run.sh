@@ -28,7 +28,8 @@ for config in "${configs[@]}"; do
     -GAXI_DATA_W="$data_w" -GAXI_ADDR_W="$addr_w" \
     +incdir+rtl \
     rtl/common/sm_ram_sp.v rtl/cmd/sm_cmd_tables.v rtl/cmd/sm_cmd_ring.v rtl/cmd/sm_cmd.v \
-    rtl/cmd/sm_cmd_chk.sv rtl/cmd/sm_cmd_ring_chk.sv dv/unit/cmd/tb_cmd.sv >"$obj.log" 2>&1; then
+    rtl/cmd/sm_cmd_chk.sv rtl/cmd/sm_cmd_ring_model_chk.sv rtl/cmd/sm_cmd_ring_chk.sv \
+    dv/unit/cmd/tb_cmd.sv >"$obj.log" 2>&1; then
     tail -40 "$obj.log"
     echo "$name: build failed"
     total_fail=$((total_fail + 1))
