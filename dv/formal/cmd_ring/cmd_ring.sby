@@ -18,7 +18,7 @@ fetch_err: depth 32
 smtbmc yices
 
 [script]
-read_slang -I . --empty-blackboxes --top sm_cmd_ring_prop sm_cmd_tables_cut.v sm_cmd_ring.v sm_cmd.v sm_cmd_ring_prop.sv \
+read_slang -I . --empty-blackboxes --top sm_cmd_ring_prop sm_cmd_tables_cut.v sm_cmd_ring.v sm_cmd.v sm_cmd_ring_model_chk.sv sm_cmd_ring_prop.sv \
 prove: -G COVER_GOAL=0
 resume: -G COVER_GOAL=1 -G RING_LOG2_MAX=2
 fatal: -G COVER_GOAL=2 -G RING_LOG2_MAX=2
@@ -34,4 +34,6 @@ setundef -undriven -anyseq
 sm_cmd_tables_cut.v
 ../../../rtl/cmd/sm_cmd_ring.v
 ../../../rtl/cmd/sm_cmd.v
+cmd/sm_cmd_ring_regs.vh ../../../rtl/cmd/sm_cmd_ring_regs.vh
+../../../rtl/cmd/sm_cmd_ring_model_chk.sv
 sm_cmd_ring_prop.sv
