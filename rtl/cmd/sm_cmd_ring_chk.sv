@@ -27,10 +27,7 @@ module sm_cmd_ring_chk #(
     input                  d_rd_ready,
     input [AXI_ADDR_W-1:0] d_rd_addr,
     input                  d_rdata_valid,
-    // reserved descriptor bytes and address bits above AXI_ADDR_W are ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input [         255:0] d_rdata,
-    /* verilator lint_on UNUSEDSIGNAL */
     input                  d_rd_done,
     input                  d_rd_err,
     input                  d_wr_valid,
@@ -101,43 +98,7 @@ endmodule
 bind sm_cmd sm_cmd_ring_chk #(
     .AXI_ADDR_W(AXI_ADDR_W)
 ) u_ring_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awaddr (s_axil_awaddr[15:2]),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_araddr (s_axil_araddr[15:2]),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .d_rd_valid    (d_rd_valid),
-    .d_rd_ready    (d_rd_ready),
-    .d_rd_addr     (d_rd_addr),
-    .d_rdata_valid (d_rdata_valid),
-    .d_rdata       (d_rdata),
-    .d_rd_done     (d_rd_done),
-    .d_rd_err      (d_rd_err),
-    .d_wr_valid    (d_wr_valid),
-    .d_wr_ready    (d_wr_ready),
-    .d_wr_addr     (d_wr_addr),
-    .d_wr_data     (d_wr_data),
-    .d_wr_done     (d_wr_done),
-    .d_wr_err      (d_wr_err),
-    .cmd_valid     (cmd_valid),
-    .cmd_ready     (cmd_ready),
-    .cmd_opcode    (cmd_opcode),
-    .cmd_set       (cmd_set),
-    .cmd_addr_a    (cmd_addr_a),
-    .cmd_addr_b    (cmd_addr_b),
-    .cmd_addr_key  (cmd_addr_key),
-    .cmd_addr_out  (cmd_addr_out),
-    .cpl_valid     (cpl_valid),
-    .cpl_ready     (cpl_ready),
-    .cpl_status    (cpl_status)
+    .s_axil_awaddr(s_axil_awaddr[15:2]),
+    .s_axil_araddr(s_axil_araddr[15:2]),
+    .*
 );
