@@ -297,6 +297,12 @@ module sm_ntt #(
   wire [TAU_W-1:0] lead_m2 = st_lead3_reg ? 4'd1 : 4'd2;
   wire count_start = st_active_reg && !count_run_reg && (tau_reg == lead_m2);
   wire count_end = count_run_reg && (count_reg == st_cycle_last_reg);
+
+  // A stage that reads for fewer cycles than the warm-up stays active until
+  // the warm-up has released its seeds, or it would start again on the same
+  // seeds. Longer stages end with their last read as before.
+  wire warm_over = (tau_reg >= WARM[TAU_W-1:0] - 4'd1);
+  wire stage_end = warm_over && (count_end || !count_run_reg);
   wire dp_load = count_run_reg && (count_reg == {COUNT_W{1'b0}});
   wire rd_issue = count_run_reg && !(st_fused_reg && count_reg[0]);
   wire warm_base = st_active_reg && (tau_reg < 4'd4);
@@ -317,8 +323,13 @@ module sm_ntt #(
       if (start) begin
         st_active_reg <= 1'b1;
         tau_reg <= {TAU_W{1'b0}};
-      end else if (tau_reg != WARM[TAU_W-1:0]) begin
-        tau_reg <= tau_reg + 1'b1;
+      end else begin
+        if (tau_reg != WARM[TAU_W-1:0]) begin
+          tau_reg <= tau_reg + 1'b1;
+        end
+        if (stage_end) begin
+          st_active_reg <= 1'b0;
+        end
       end
       if (count_start) begin
         count_run_reg <= 1'b1;
@@ -327,7 +338,6 @@ module sm_ntt #(
         count_reg <= count_reg + 1'b1;
         if (count_end) begin
           count_run_reg <= 1'b0;
-          st_active_reg <= 1'b0;
         end
       end
     end

@@ -33,6 +33,7 @@ module sm_ntt_chk #(
     input [ 4:0] seed_pc,
     input        seed_valid,
     input        seed_release,
+    input        stage_start,
     input [ 1:0] open_count,
     input        wr_last
 );
@@ -182,6 +183,21 @@ module sm_ntt_chk #(
   a_seed_release_full :
   assert property (@(posedge clk) disable iff (!rst_n) seed_release |-> seed_valid);
 
+  // every stage releases its seeds before the next one starts, however short
+  logic release_due;
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      release_due <= 1'b0;
+    end else if (stage_start) begin
+      release_due <= 1'b1;
+    end else if (seed_release) begin
+      release_due <= 1'b0;
+    end
+  end
+
+  a_stage_released :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_start |-> !release_due);
+
 
   // test plan cover points
   wire barrett_valid = sm_ntt.u_datapath.g_unit[0].u_butterfly.u_mul.u_red.s4_valid_reg;
@@ -224,6 +240,7 @@ bind sm_ntt sm_ntt_chk #(
     .seed_pc      (u_seed.pc_reg),
     .seed_valid   (seed_valid),
     .seed_release (seed_release),
+    .stage_start  (start),
     .open_count   (open_reg),
     .wr_last      (wr_last_reg)
 );
