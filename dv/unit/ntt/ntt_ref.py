@@ -194,6 +194,12 @@ def main():
         plan += [(7, 0, logn, 0), (7, 1, logn, 0), (9, 1, logn, 0), (9, 0, logn, 0)]
         plan += [(2, 0, logn, 0), (13, 0, logn, 0), (2, 1, logn, 0), (13, 1, logn, 0)]
     plan += [(5, 0, lmax, 0), (6, 1, 12, 0), (5, 1, lmax, 0), (6, 0, 12, 0)]
+    # sizes below the supported range, where a stage reads for fewer cycles
+    # than the twiddle warm-up, back to back and next to full-size passes
+    for logn in range(5, 12):
+        plan += [(1, 0, logn, 0), (8, 0, logn, 0), (1, 1, logn, 0), (8, 1, logn, 0)]
+    plan += [(10, 0, lmax, 0), (10, 1, 5, 0), (12, 0, 6, 0), (10, 0, 5, 0), (12, 1, 6, 0)]
+    plan += [(10, 1, lmax, 0)]
     # random tail: any data slot, size and direction, sometimes the same slot twice
     for _ in range(10):
         slot = rng.choice([0, 1, 2, 3, 8, 9, 10, 12, 13])

@@ -15,7 +15,7 @@ module tb_ntt #(
   localparam SLOT_WORDS = 1 << WIDX_W;
   localparam NMAX = 1 << LOGN_MAX;
   localparam SLOTS = 16;
-  localparam MAX_PASSES = 96;
+  localparam MAX_PASSES = 128;
   localparam PASS_FIELDS = 8;
   localparam RD_LAT = 3;
 
