@@ -6,8 +6,8 @@ module sm_ntt_banks_prop #(
     parameter LOGN_LOW = 5,
     // invariants on the unit's registers that make the proof inductive
     parameter HELPERS = 1,
-    // sm_ntt_seed is read as the free stand-in, see sm_ntt_seed_free.v
-    parameter FREE_SEEDS = 0
+    // cover goals for every transfer at LOGN_MAX
+    parameter COVERS = 0
 ) (
     input                         clk,
     input                         pass_valid,
@@ -427,31 +427,28 @@ module sm_ntt_banks_prop #(
     end
   endgenerate
 
-  // Free stage offers: a later stage is offered only once sm_ntt has loaded
-  // a pass with a stage 0, and its index is in range of that pass.
+  // stage and direction of the last stage started, and of the last final stage
   generate
-    if (FREE_SEEDS != 0) begin : g_free_seeds
-      reg       loaded_reg;
+    if (COVERS != 0) begin : g_covers
       reg [3:0] run_stage_reg;
       reg       run_inverse_reg;
       reg       run_fused_reg;
+      reg       last_inverse_reg;
+
+      // The goals need neither an abort nor a gap between passes, and the
+      // search is much shorter without them.
+      always @(*) begin
+        assume (!abort && pass_valid && pass_slot == 4'd0);
+      end
 
       always @(posedge clk) begin
-        if (!rst_n_reg) begin
-          loaded_reg <= 1'b0;
-        end else if (u_dut.start && u_dut.next_first) begin
-          loaded_reg <= 1'b1;
-        end
         if (u_dut.start) begin
           run_stage_reg   <= u_dut.seed_stage;
           run_inverse_reg <= u_dut.next_inverse;
           run_fused_reg   <= u_dut.n_fused;
         end
-      end
-
-      always @(*) begin
-        if (rst_n_reg && u_dut.seed_valid && u_dut.seed_stage != 4'd0) begin
-          assume (loaded_reg && u_dut.seed_stage < f_stages(u_dut.cur_logn_reg));
+        if (u_dut.start && u_dut.n_last) begin
+          last_inverse_reg <= u_dut.next_inverse;
         end
       end
 
@@ -474,6 +471,9 @@ module sm_ntt_banks_prop #(
         if (rst_n_reg) begin
           cover (rd_any && run_fused_reg);
           cover (wr_any && !u_dut.st_active_reg && run_fused_reg);
+          // the next pass may start before the done of the last one
+          cover (pass_done && !last_inverse_reg);
+          cover (pass_done && last_inverse_reg);
         end
       end
     end
