@@ -594,15 +594,18 @@ the operation (two sources, a destination and whether the slot is needed), and
 twiddle generator reads. The register and destination numbers are in
 ``sm_ntt_seed.vh``.
 
-Because the seeds are released in the eighth cycle of a stage, a stage must
-still be reading then. At supported sizes the shortest stage reads for 128
-cycles (N = 2^12, 16 butterflies), but a stage that reads for only four cycles
-ends first. Its seeds are never released and sm_ntt runs the stage again and again.
-This happens below N = 2^6 with four butterflies, 2^7 with eight and 2^8 with
-sixteen. sm_seq refuses every log2 N below 12 (bad parameter set), so such a
-pass is never issued, and we keep the control as it is rather than add logic
-for sizes the block does not support. The formal bank proof at N = 2^5 works
-around it (``dv/formal/README.rst``).
+The seeds are released in the eighth cycle of a stage, so a stage stays active
+until then even when its reads have ended. Otherwise the seeds would still be
+offered and the control would start the same stage again. At supported sizes
+the shortest stage reads for 128 cycles (N = 2^12, 16 butterflies) and ends
+with its last read. Below N = 2^6 with four butterflies (2^7 with eight and 2^8
+with sixteen) a stage reads for fewer than eight cycles, down to a single
+cycle at N = 2^5 with sixteen. The next stage then waits for the seed engine,
+which needs a few dozen cycles per stage, so these passes are slow but correct.
+At N = 2^5 passes run back to back in 157 to 244 cycles, from four to sixteen
+butterflies (sm_ntt unit bench, ``make test-unit``). sm_seq refuses every
+log2 N below 12 (bad parameter set), so only the unit bench and the formal
+bank proofs run these sizes.
 
 The first forward stage and the last inverse stage have a single group and use
 a constant twiddle instead of the generator. The inverse folds ``N^-1`` into

@@ -108,9 +108,10 @@ Formal
 SymbiYosys proves the Barrett reducer's output range at 12-bit primes
 (``dv/formal/modmul``). It proves, unbounded, that the scratchpad accesses of
 sm_ntt fall in distinct banks in every cycle, at N = 2^5 with four butterflies
-and from N = 2^6 to 2^8 with four, eight and sixteen (``dv/formal/ntt_banks``).
-A cover task of depth 64 cycles shows that every transfer of both directions,
-the fused one included, reads and writes at N = 2^5.
+and from N = 2^5 up to 2^8 with four and sixteen and up to 2^7 with eight
+(``dv/formal/ntt_banks``). A cover task of depth 224 cycles shows that every
+transfer of both directions, the fused one included, reads and writes at
+N = 2^5, and that a pass of each direction finishes.
 
 The read-before-write proof (``dv/formal/seq_order``) has an unbounded part and
 a bounded part. The unbounded part proves the scoreboard and the workspace
