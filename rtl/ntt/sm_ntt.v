@@ -300,7 +300,7 @@ module sm_ntt #(
 
   // A stage that reads for fewer cycles than the warm-up stays active until
   // the warm-up has released its seeds, or it would start again on the same
-  // seeds. Longer stages end with their last read as before.
+  // seeds. Longer stages end with their last read.
   wire warm_over = (tau_reg >= WARM[TAU_W-1:0] - 4'd1);
   wire stage_end = warm_over && (count_end || !count_run_reg);
   wire dp_load = count_run_reg && (count_reg == {COUNT_W{1'b0}});
