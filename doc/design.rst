@@ -602,7 +602,7 @@ with its last read. Below N = 2^6 with four butterflies (2^7 with eight and 2^8
 with sixteen) a stage reads for fewer than eight cycles, down to a single
 cycle at N = 2^5 with sixteen. The next stage then waits for the seed engine,
 which needs a few dozen cycles per stage, so these passes are slow but correct.
-At N = 2^5 passes run back to back in 157 to 244 cycles, from four to sixteen
+At N = 2^5 a pass takes between 105 and 265 cycles with four to sixteen
 butterflies (sm_ntt unit bench, ``make test-unit``). sm_seq refuses every
 log2 N below 12 (bad parameter set), so only the unit bench and the formal
 bank proofs run these sizes.
