@@ -8,11 +8,6 @@ list only when the work it names is done and tested.
 Design
 ------
 
-- sm_ntt does not finish a pass when a stage reads for fewer cycles than the
-  twiddle warm-up, which happens below N = 2^6 with four butterflies (2^7 with
-  eight, 2^8 with sixteen). sm_seq refuses these sizes, since log2 N must be
-  12 or more. The bank proof at N = 2^5 therefore runs sm_ntt with a free
-  stand-in for its seed engine.
 - Column passes reach their ideal streaming rate against a 300-cycle memory,
   but every pass still pays a fixed 660 to 700 cycles for its constant load,
   the first tile's latency and the last tile's write responses, because
