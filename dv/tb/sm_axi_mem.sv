@@ -71,6 +71,9 @@ module sm_axi_mem
   } error_event_t;
 
   bit              [31:0] mem                  [(1<<MEM_WORDS_LOG2)];
+  // with +addr_high=H every address must carry H in bits 39:32, which are then dropped
+  bit                     high_enable;
+  bit              [ 7:0] high_bits;
   // words the case uses, at most 2^MEM_WORDS_LOG2
   int unsigned            words_log2;
 
@@ -197,6 +200,8 @@ module sm_axi_mem
     cmd_ring_enable = 1'b0;
     cpl_ring_enable = 1'b0;
     verbose = $test$plusargs("mem_verbose") != 0;
+    high_enable = $value$plusargs("addr_high=%h", value) != 0;
+    high_bits = value[7:0];
     error_count = 0;
     first_error = "";
     cycle = 0;
@@ -263,6 +268,11 @@ module sm_axi_mem
     );
   endfunction
 
+  function automatic longint unsigned low_addr(longint unsigned byte_addr);
+    if (!high_enable) return byte_addr;
+    return byte_addr & 64'hFFFF_FFFF;
+  endfunction
+
   // backdoor
   function automatic bit word_in_range(longint unsigned word);
     return word < (64'd1 << words_log2);
@@ -270,14 +280,14 @@ module sm_axi_mem
 
   function automatic bit [31:0] peek(longint unsigned byte_addr);
     longint unsigned word;
-    word = byte_addr >> 2;
+    word = low_addr(byte_addr) >> 2;
     if (!word_in_range(word)) return 32'h0;
     return mem[word[MEM_WORDS_LOG2-1:0]];
   endfunction
 
   function automatic void poke(longint unsigned byte_addr, bit [31:0] data);
     longint unsigned word;
-    word = byte_addr >> 2;
+    word = low_addr(byte_addr) >> 2;
     if (word_in_range(word)) mem[word[MEM_WORDS_LOG2-1:0]] = data;
   endfunction
 
@@ -329,6 +339,11 @@ module sm_axi_mem
 
   function automatic void accept_read(burst_t burst, logic [2:0] size, logic [1:0] burst_type);
     int unsigned latency;
+    if (high_enable) begin
+      if (burst.addr >> 32 != 64'(high_bits))
+        report({burst_text("read", burst), $sformatf(": address bits 39:32 are not 0x%02h", high_bits)});
+      burst.addr = low_addr(burst.addr);
+    end
     check_shape("read", burst, size, burst_type);
     foreach (aw_q[i])
     if (bursts_overlap(burst, aw_q[i]))
@@ -369,6 +384,11 @@ module sm_axi_mem
 
   function automatic void accept_write(burst_t burst, logic [2:0] size, logic [1:0] burst_type);
     bit writable;
+    if (high_enable) begin
+      if (burst.addr >> 32 != 64'(high_bits))
+        report({burst_text("write", burst), $sformatf(": address bits 39:32 are not 0x%02h", high_bits)});
+      burst.addr = low_addr(burst.addr);
+    end
     check_shape("write", burst, size, burst_type);
     foreach (rd_q[i])
     if (bursts_overlap(burst, rd_q[i]))

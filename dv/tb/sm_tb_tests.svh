@@ -1104,6 +1104,8 @@ task test_cpl_ring_page_end();
            total, page_end_records);
 endtask
 
+`include "sm_tb_accept.svh"
+
 task run_test(string name);
   if (name == "axil_first_cycle_after_reset") test_axil_first_cycle_after_reset();
   else if (name == "bad_param") test_bad_param();
@@ -1122,5 +1124,7 @@ task run_test(string name);
   else if (name == "cpl_ring_full") test_cpl_ring_full();
   else if (name == "table_write_while_active") test_table_write_while_active();
   else if (name == "chained_commands") test_chained_commands();
+  else if (name == "enable_clear") test_enable_clear();
+  else if (name == "set_write_while_halted") test_set_write_while_halted();
   else fail({"unknown test ", name});
 endtask

@@ -1,0 +1,105 @@
+"""Release acceptance tests: random model cases on fixed seeds, and ring control scenarios."""
+
+import fcntl
+import json
+import random
+
+import pytest
+
+import accept_cases
+from conftest import BUILD, BUILDS, ROOT, _digest, case_spec, run_logged
+from test_top import check_output, seed_args
+
+OP_MUL = 1
+
+
+def memory_profile(seed):
+    """Memory and register-port timing drawn from the seed."""
+    rng = random.Random(seed * 7919)
+    lat_min = rng.choice([1, 1, 40, 150, 290])
+    lat_max = lat_min + rng.choice([3, 60, 320, 600])
+    args = [f"+lat_min={lat_min}", f"+lat_max={lat_max}",
+            f"+stall_pct={rng.choice([0, 10, 30, 60, 90])}",
+            f"+blat_max={rng.choice([1, 8, 64, 400])}",
+            f"+axil_skew_pct={rng.choice([0, 30, 80, 100])}",
+            f"+axil_ready_delay={rng.choice([0, 2, 9])}",
+            f"+poll_gap={rng.choice([1, 32, 500])}"]
+    if rng.random() < 0.3:
+        args.append("+no_interleave")
+    return args
+
+
+# build, seed, shape: logn choices, l choices or l_max, sets, commands, high address byte
+RANDOM_RUNS = [
+    ("default", 101, dict(logn=[12, 13], sets=3, commands=3)),
+    ("default", 102, dict(logn=[12, 13], sets=3, commands=3)),
+    ("default", 103, dict(logn=[12, 13], l_max=5, sets=2, commands=4)),
+    ("default", 111, dict(logn=[12], l_max=4, sets=2, commands=2, high=0xA5)),
+    ("default", 501, dict(logn=[14], l_max=2, sets=1, commands=1, first_op=OP_MUL)),
+    ("narrow", 401, dict(logn=[12, 13], l_max=4, sets=2, commands=2)),
+    ("mid", 201, dict(logn=[12, 13], sets=2, commands=3)),
+    ("mid", 202, dict(logn=[13], l=[4], sets=1, commands=2)),
+    ("small", 301, dict(logn=[12], l=[2], sets=2, commands=3)),
+    ("small", 302, dict(logn=[12], l=[2], sets=1, commands=2, high=0x3C)),
+]
+
+
+def random_case(build, seed, shape):
+    """Generates the case once per build, seed and shape; parallel workers share it."""
+    limits = BUILDS[build]
+    name = f"{build}_s{seed}"
+    directory = BUILD / "accept_cases" / name
+    directory.parent.mkdir(parents=True, exist_ok=True)
+    sources = [ROOT / "dv" / "tests" / "accept_cases.py"]
+    sources += sorted((ROOT / "dv" / "model").rglob("*.py"))
+    digest = _digest(sources, [str(seed), json.dumps(shape, sort_keys=True), json.dumps(limits)])
+    stamp = directory.parent / f"{name}.stamp"
+    with open(directory.parent / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (stamp.exists() and stamp.read_text() == digest):
+            accept_cases.generate(seed, limits, shape, directory)
+            stamp.write_text(digest)
+    return directory
+
+
+def run(binary, log, plusargs, timeout):
+    code, output = run_logged([binary] + plusargs, log, timeout)
+    check_output(code, output, log)
+    return output
+
+
+@pytest.mark.parametrize("build,seed,shape", RANDOM_RUNS,
+                         ids=[f"{build}-s{seed}" for build, seed, _ in RANDOM_RUNS])
+def test_random_case(build, seed, shape, bench, sim_timeout):
+    """Random sets, table placement, constant layout, rings and memory timing, bit-exact."""
+    binary = bench(build)
+    case_dir = random_case(build, seed, shape)
+    plusargs = [f"+case={case_dir}"] + memory_profile(seed) + seed_args(seed)
+    if "high" in shape:
+        plusargs.append(f"+addr_high={shape['high']:x}")
+    run(binary, BUILD / f"tb_{build}" / f"accept_s{seed}.log", plusargs, sim_timeout)
+
+
+# directed scenarios: test, model case, build, extra plusargs
+DIRECTED_RUNS = [
+    ("enable_clear", "mulrelin_l1", "default", []),
+    ("enable_clear", "mulrelin_l1", "small", []),
+    ("set_write_while_halted", "mulrelin_l1", "default", []),
+    ("set_write_while_halted", "mulrelin_l4_d3", "mid", []),
+    ("reset_mid_traffic", "mulrelin_l1", "small", ["+resets=3"]),
+    ("reset_mid_traffic", "mulrelin_l4_d3", "mid", ["+resets=3"]),
+    ("slverr_key_fetch", "mulrelin_l4_d3", "mid", ["+err_after=7"]),
+]
+
+
+@pytest.mark.parametrize("test,name,build,extra", DIRECTED_RUNS,
+                         ids=[f"{t}-{n}-{b}" for t, n, b, _ in DIRECTED_RUNS])
+def test_directed(test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
+    limits = BUILDS[build]
+    for spec in case_spec(name)["sets"]:
+        assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
+    binary = bench(build)
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / f"tb_{build}" / f"accept_{test}_{name}_s{tb_seed}.log"
+    run(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
+        sim_timeout)
