@@ -89,6 +89,39 @@ narrow builds.
      - The memory BFM and the protocol checker against a register model and
        a random AXI4 master, and each injected protocol violation reported by
        its own assertion or memory message
+   * - ``test_accept.py::test_random_case``
+     - Random cases on fixed seeds, built by ``dv/tests/accept_cases.py``
+       from the model on every build that is simulated. Each seed draws one
+       to three parameter sets (log2 N up to the build's ``LOGN_MAX``, l up
+       to ``L_MAX``, every dnum, t from 2 to 2^17 + 1 with even and
+       composite values, k above the host's minimum, primes from the top,
+       bottom or middle of the range) in random set slots, places the q, B
+       and P runs in random order and gaps of the prime table (often up to
+       entry 31) and the constant directories and blocks anywhere in the
+       RAM (often ending at word 8191). It runs two to four MUL and
+       MUL_RELIN commands, some squaring one ciphertext, through rings of
+       random size (up to a size field above 12) at random aligned bases,
+       with garbage in reserved register bits, descriptor bytes 40 to 63,
+       address bits above ``AXI_ADDR_W``, the unused key address of MUL and
+       the upper bits of ``CMD_TAIL``, a random ``IRQ_ENABLE`` and memory
+       and register-port timing drawn from the seed. Two seeds put every
+       address above 4 GiB (``+addr_high``)
+   * - ``test_accept.py::test_random_error``
+     - SLVERR or DECERR on a burst drawn from the seed (key, input and
+       workspace reads, workspace and output writes), and reset in traffic,
+       on random cases of the default, mid and small builds
+   * - ``test_accept.py::test_directed``, ``enable_clear``
+     - ``CTRL.ENABLE`` cleared while a command runs: that command completes,
+       nothing is fetched with two commands queued, also after the same tail
+       is written again, and setting ENABLE runs them, with a doorbell rung
+       while one of them runs
+   * - ``test_accept.py::test_directed``, ``set_write_while_halted``
+     - While halted with a command queued, SET, PRIME and CONST take writes
+       and CONST reads return data; the queued command runs bit-exact on a
+       set written while halted
+   * - ``test_accept.py::test_directed``, others
+     - Reset in traffic on the small and mid builds, and a key fetch error
+       on the mid build
 
 Unit benches
 ------------

@@ -137,3 +137,79 @@ task test_set_write_while_halted();
   compare_words(expected, "output on the set written while halted");
   finish_case();
 endtask
+
+// SLVERR on the record write of a command that computed its result. The
+// output is complete, the engine stops with FATAL and CMD_HEAD and CPL_TAIL
+// unchanged, FATAL_CLEAR writes the refused record again with its CYCLES, and
+// a copy of the command queued behind it then runs bit-exact.
+task test_fatal_after_command();
+  reg_step_t steps[$];
+  desc_t desc;
+  desc_t second;
+  set_t set;
+  check_word_t expected[$];
+  bit [31:0] status;
+  bit [31:0] info;
+  longint unsigned start;
+  need_case();
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  second = desc;
+  second.tag = desc.tag ^ 32'h0100_0000;
+  write_desc(1, second);
+  u_mem.err_wr_enable = 1'b1;
+  u_mem.err_wr_window.lo = cpl_base;
+  u_mem.err_wr_window.hi = cpl_base + RECORD_BYTES;
+  u_mem.err_wr_matches = 0;
+  u_mem.err_after = 1;
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+  u_mem.clear_counters();
+  submit(2);
+
+  start = cycle;
+  forever begin
+    reg_read(REG_STATUS, status);
+    if (status[3]) break;
+    if (cycle - start > timeout_cycles) fail("STATUS.FATAL not set after a record write error");
+    repeat (64) @(posedge clk);
+  end
+  info = err_info_word(1'b1, u_mem.err_resp);
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_FATAL, 32'hF));
+  steps.push_back(step_expect(REG_IRQ_STATUS, IRQ_FATAL, IRQ_FATAL));
+  steps.push_back(step_expect(REG_CMD_HEAD, 32'h0));
+  steps.push_back(step_expect(REG_CPL_TAIL, 32'h0));
+  push_err_regs(steps, info, cpl_base);
+  reg_script(steps, "record write error after a computed command");
+  if ((shadow_value(REG_IRQ_ENABLE) & IRQ_FATAL) != 0 && irq !== 1'b1)
+    fail("irq low with STATUS.FATAL set and IRQ_ENABLE.FATAL set");
+  expect_no_fetch(5000, 0, "fatal after a computed command");
+  if (u_mem.refused_words.num() != RECORD_BYTES / 4) fail("refused record not captured");
+  compare_words(expected, "output of the command whose record failed");
+
+  // the same record again, then the queued copy
+  u_mem.err_wr_enable = 1'b0;
+  u_mem.fill(cpl_base, RECORD_BYTES / 4, 32'hA5A5_A5A5);
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+  expected_tags.push_back(desc.tag);
+  expected_tags.push_back(second.tag);
+  steps.push_back(step_write(REG_IRQ_STATUS, IRQ_FATAL));
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE | CTRL_FATAL_CLEAR));
+  reg_script(steps, "fatal clear");
+  wait_records(2, 2 * timeout_cycles);
+  for (int w = 0; w < RECORD_BYTES / 4; w++)
+    if (peek(cpl_base + 4 * w) != u_mem.refused_words[cpl_base+4*w])
+      fail($sformatf(
+           "rewritten record word %0d is 0x%08h, the refused one was 0x%08h",
+           w,
+           peek(
+               cpl_base + 4 * w
+           ),
+           u_mem.refused_words[cpl_base+4*w]
+           ));
+  expect_record(0, desc.tag, RECORD_DONE, 32'h0, 64'h0, "rewritten record");
+  expect_record(1, second.tag, RECORD_DONE, 32'h0, 64'h0, "command after FATAL_CLEAR");
+  compare_words(expected, "output of the command after FATAL_CLEAR");
+  finish_case();
+endtask

@@ -1126,5 +1126,6 @@ task run_test(string name);
   else if (name == "chained_commands") test_chained_commands();
   else if (name == "enable_clear") test_enable_clear();
   else if (name == "set_write_while_halted") test_set_write_while_halted();
+  else if (name == "fatal_after_command") test_fatal_after_command();
   else fail({"unknown test ", name});
 endtask

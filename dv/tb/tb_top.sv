@@ -758,6 +758,11 @@ module tb_top
           add_limbs(a, b, c, int'(d), int'(e), int'(f));
         end else if (op == "resume") begin
           resume();
+        end else if (op == "reg") begin
+          // a host register write between steps, such as a ring moved while idle
+          if (!op_arg_hex(tokens, 1, a) || !op_arg_hex(tokens, 2, b)) fail({"bad op: ", cs.ops[i]});
+          reg_write(int'(a), b[31:0]);
+          rings_from_shadow();
         end else if (op == "end") begin
           finish_case();
           return;

@@ -248,14 +248,36 @@ class Case:
             size = unit << log2
             if size < PAGE:
                 setattr(self, name, getattr(self, name) + size * rng.randrange(PAGE // size))
-        self.mem_end = self.cursor
-        self.words_log2 = max(16, (self.mem_end // 4 - 1).bit_length())
-        if self.words_log2 > BENCH_WORDS_LOG2:
-            raise ValueError("case does not fit the bench memory")
         self.irq_enable = rng.randrange(8)
         batches = 1 if count == 1 or rng.random() < 0.4 else 2
         split = rng.randint(1, count - 1) if batches == 2 else count
         self.tails = [split, count] if batches == 2 else [count]
+
+        # between two batches the host may move both rings and the workspace while idle
+        self.move = None
+        if batches == 2 and rng.random() < self.shape.get("move", 0.5):
+            self.move = dict(
+                cmd_base=self.alloc(DESCRIPTOR_BYTES << self.cmd_log2,
+                                    max(PAGE, DESCRIPTOR_BYTES << self.cmd_log2)),
+                cpl_base=self.alloc(RECORD_BYTES << self.cpl_log2,
+                                    max(PAGE, RECORD_BYTES << self.cpl_log2)),
+                ws_base=self.alloc(max(workspace_bytes(ps) for ps in self.sets)),
+                irq_enable=rng.randrange(8))
+        self.mem_end = self.cursor
+        self.words_log2 = max(16, (self.mem_end // 4 - 1).bit_length())
+        if self.words_log2 > BENCH_WORDS_LOG2:
+            raise ValueError("case does not fit the bench memory")
+
+    def ring_bases(self, index):
+        """Command and completion ring bases that command index sees."""
+        if self.move is not None and index >= self.tails[0]:
+            return self.move["cmd_base"], self.move["cpl_base"]
+        return self.cmd_base, self.cpl_base
+
+    def move_writes(self):
+        move = self.move
+        return [(REG_CMD_BASE_LO, move["cmd_base"]), (REG_CPL_BASE_LO, move["cpl_base"]),
+                (REG_WS_BASE_LO, move["ws_base"]), (REG_IRQ_ENABLE, move["irq_enable"])]
 
     # registers
 
@@ -315,7 +337,8 @@ class Case:
         for address, values in self.regions:
             machine.write_words(address, values)
         for command in self.commands:
-            machine.write_words(self.cmd_base + DESCRIPTOR_BYTES * command["index"],
+            machine.write_words(self.ring_bases(command["index"])[0]
+                                + DESCRIPTOR_BYTES * command["index"],
                                 self.descriptor(command, garbage=False))
         for offset, value in self.register_writes(garbage=False):
             machine.write_reg(offset, value)
@@ -324,13 +347,17 @@ class Case:
         checks = {}
         done = 0
         for number, tail in enumerate(self.tails):
+            if number == 1 and self.move is not None:
+                for offset, value in self.move_writes():
+                    machine.write_reg(offset, value)
+                    ops.append(f"reg {offset:x} {value:x}")
             machine.write_reg(REG_CMD_TAIL, tail)
             if machine.records != tail:
                 raise ValueError("the model did not complete every command")
             lines = []
             for command in self.commands[done:tail]:
                 ps = self.sets[command["set"]]
-                record = self.cpl_base + RECORD_BYTES * command["index"]
+                record = self.ring_bases(command["index"])[1] + RECORD_BYTES * command["index"]
                 status = (int(machine.read_words(record + 4, 1)[0]) >> 16) & 0xFF
                 if status != 0:
                     raise ValueError(f"the model refused command {command['index']}")
@@ -348,7 +375,7 @@ class Case:
 
         image = list(self.regions)
         for command in self.commands:
-            image.append((self.cmd_base + DESCRIPTOR_BYTES * command["index"],
+            image.append((self.ring_bases(command["index"])[0] + DESCRIPTOR_BYTES * command["index"],
                           np.array(self.descriptor(command, garbage=True), dtype=np.uint64)))
         image.sort(key=lambda region: region[0])
         with open(out / "mem.hex", "w") as handle:
@@ -365,6 +392,11 @@ class Case:
 
         windows = [(self.cpl_base, self.cpl_base + (RECORD_BYTES << self.cpl_log2)),
                    (self.ws_base, self.ws_base + max(workspace_bytes(ps) for ps in self.sets))]
+        if self.move is not None:
+            windows += [(self.move["cpl_base"],
+                         self.move["cpl_base"] + (RECORD_BYTES << self.cpl_log2)),
+                        (self.move["ws_base"],
+                         self.move["ws_base"] + max(workspace_bytes(ps) for ps in self.sets))]
         for command in self.commands:
             ps = self.sets[command["set"]]
             windows.append((command["out"], command["out"] + 4 * command["polys"] * ps.l * ps.n))
@@ -398,6 +430,7 @@ class Case:
             cmd_log2=self.cmd_log2, cpl_log2=self.cpl_log2, cmd_field=self.cmd_size_field,
             cpl_field=self.cpl_size_field, cmd_base=hex(self.cmd_base), high=hex(self.high),
             cpl_base=hex(self.cpl_base), irq_enable=self.irq_enable, tails=self.tails,
+            move={k: hex(v) for k, v in self.move.items()} if self.move else None,
             const_top=self.const_top)
 
 

@@ -11,6 +11,7 @@ from conftest import BUILD, BUILDS, ROOT, _digest, case_spec, run_logged
 from test_top import check_output, seed_args
 
 OP_MUL = 1
+OP_MUL_RELIN = 2
 
 
 def memory_profile(seed):
@@ -29,18 +30,25 @@ def memory_profile(seed):
     return args
 
 
-# build, seed, shape: logn choices, l choices or l_max, sets, commands, high address byte
+# build, seed, shape: logn choices, l choices or l_max, sets, commands, high address byte,
+# and the chance that the rings and the workspace move between two doorbells
 RANDOM_RUNS = [
     ("default", 101, dict(logn=[12, 13], sets=3, commands=3)),
     ("default", 102, dict(logn=[12, 13], sets=3, commands=3)),
-    ("default", 103, dict(logn=[12, 13], l_max=5, sets=2, commands=4)),
+    ("default", 103, dict(logn=[12, 13], l_max=5, sets=2, commands=4, move=1.0)),
     ("default", 111, dict(logn=[12], l_max=4, sets=2, commands=2, high=0xA5)),
     ("default", 501, dict(logn=[14], l_max=2, sets=1, commands=1, first_op=OP_MUL)),
+    ("default", 502, dict(logn=[14], l_max=3, sets=1, commands=1, first_op=OP_MUL_RELIN)),
     ("narrow", 401, dict(logn=[12, 13], l_max=4, sets=2, commands=2)),
     ("mid", 201, dict(logn=[12, 13], sets=2, commands=3)),
     ("mid", 202, dict(logn=[13], l=[4], sets=1, commands=2)),
-    ("small", 301, dict(logn=[12], l=[2], sets=2, commands=3)),
+    ("small", 301, dict(logn=[12], l=[2], sets=2, commands=3, move=1.0)),
     ("small", 302, dict(logn=[12], l=[2], sets=1, commands=2, high=0x3C)),
+    # l = L_MAX on the builds that otherwise run only l = 1
+    ("lmax3", 601, dict(logn=[12], l=[3], sets=1, commands=2)),
+    ("lmax5", 602, dict(logn=[12], l=[5], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("lmax6", 603, dict(logn=[13], l=[6], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("lmax7", 604, dict(logn=[12], l=[7], sets=1, commands=1, first_op=OP_MUL_RELIN)),
 ]
 
 
@@ -86,6 +94,8 @@ DIRECTED_RUNS = [
     ("enable_clear", "mulrelin_l1", "small", []),
     ("set_write_while_halted", "mulrelin_l1", "default", []),
     ("set_write_while_halted", "mulrelin_l4_d3", "mid", []),
+    ("fatal_after_command", "mulrelin_l1", "default", []),
+    ("fatal_after_command", "mulrelin_l4_d3", "mid", []),
     ("reset_mid_traffic", "mulrelin_l1", "small", ["+resets=3"]),
     ("reset_mid_traffic", "mulrelin_l4_d3", "mid", ["+resets=3"]),
     ("slverr_key_fetch", "mulrelin_l4_d3", "mid", ["+err_after=7"]),
@@ -103,3 +113,31 @@ def test_directed(test, name, build, extra, bench, make_case, tb_seed, sim_timeo
     log = BUILD / f"tb_{build}" / f"accept_{test}_{name}_s{tb_seed}.log"
     run(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
         sim_timeout)
+
+
+# AXI errors and resets at random points of random cases: build, seed, shape, test
+ERROR_SHAPE = dict(logn=[12], l_max=4, sets=1, commands=2, first_op=OP_MUL_RELIN)
+ERROR_RUNS = [
+    ("default", 121, ERROR_SHAPE, "slverr_key_fetch"),
+    ("default", 122, ERROR_SHAPE, "slverr_workspace_read"),
+    ("default", 123, ERROR_SHAPE, "slverr_workspace_write"),
+    ("default", 124, ERROR_SHAPE, "reset_mid_traffic"),
+    ("mid", 221, dict(ERROR_SHAPE, logn=[13]), "slverr_input_fetch"),
+    ("mid", 222, dict(ERROR_SHAPE, logn=[13]), "reset_mid_traffic"),
+    ("small", 321, ERROR_SHAPE, "slverr_output_write"),
+    ("small", 322, ERROR_SHAPE, "slverr_key_fetch"),
+]
+
+
+@pytest.mark.parametrize("build,seed,shape,test", ERROR_RUNS,
+                         ids=[f"{test}-{build}-s{seed}" for build, seed, _, test in ERROR_RUNS])
+def test_random_error(build, seed, shape, test, bench, sim_timeout):
+    """The first command fails on a burst drawn from the seed, then runs again bit-exact."""
+    binary = bench(build)
+    case_dir = random_case(build, seed, shape)
+    rng = random.Random(seed)
+    # every window below holds more than 60 bursts at N = 2^12 on either port width
+    plusargs = [f"+test={test}", f"+case={case_dir}", f"+err_after={rng.randint(1, 60)}",
+                f"+err_resp={rng.choice([2, 3])}", f"+resets={rng.randint(1, 3)}"]
+    plusargs += memory_profile(seed) + seed_args(seed)
+    run(binary, BUILD / f"tb_{build}" / f"accept_{test}_s{seed}.log", plusargs, sim_timeout)
