@@ -29,6 +29,8 @@ module sm_axil_master #(
   int unsigned              skew_pct;
   // largest random delay before BREADY or RREADY rises
   int unsigned              ready_delay_max;
+  // random write strobes, which the block must ignore
+  bit                       strobe_random;
   bit                       verbose;
 
   int unsigned              error_count;
@@ -67,6 +69,7 @@ module sm_axil_master #(
     busy = 1'b0;
     if (!$value$plusargs("axil_skew_pct=%d", skew_pct)) skew_pct = 30;
     if (!$value$plusargs("axil_ready_delay=%d", ready_delay_max)) ready_delay_max = 2;
+    strobe_random = $test$plusargs("axil_strobe_random") != 0;
     verbose = $test$plusargs("axil_verbose") != 0;
   end
 
@@ -108,7 +111,7 @@ module sm_axil_master #(
     if (write) begin
       m_axil_awaddr <= addr;
       m_axil_wdata  <= data;
-      m_axil_wstrb  <= 4'hF;
+      m_axil_wstrb  <= strobe_random ? 4'($urandom) : 4'hF;
       if (aw_delay == 0) m_axil_awvalid <= 1'b1;
       if (w_delay == 0) m_axil_wvalid <= 1'b1;
     end else begin

@@ -20,6 +20,7 @@ task test_enable_clear();
   desc_t copy;
   set_t set;
   check_word_t expected[$];
+  bit [31:0] data;
   need_case();
   reg_override[REG_CMD_LOG2SIZE] = 3;
   reg_override[REG_CPL_LOG2SIZE] = 3;
@@ -47,7 +48,14 @@ task test_enable_clear();
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE, 32'hF));
   steps.push_back(step_expect(REG_CMD_HEAD, 32'h1));
   steps.push_back(step_write(REG_CMD_TAIL, 32'h3));
+  // still active and not halted, so the tables refuse access
+  steps.push_back(step_write(REG_SET + SET_STRIDE * desc.op[10:8] + 4, 32'h3, RESP_SLVERR));
+  steps.push_back(step_write(REG_CONST + 4 * set.consts, 32'h0, RESP_SLVERR));
+  steps.push_back(step_expect(REG_SET + SET_STRIDE * desc.op[10:8] + 4,
+                              shadow_value(REG_SET + SET_STRIDE * desc.op[10:8] + 4)));
   reg_script(steps, "disabled with two commands queued");
+  reg_read(REG_CONST + 4 * set.consts, data, RESP_SLVERR);
+  if (data != 0) fail($sformatf("refused CONST read returned 0x%08h", data));
   expect_no_fetch(20000, 1, "ENABLE clear and the same tail written again");
 
   // enable again, then ring for a fourth command while the second runs
@@ -181,6 +189,10 @@ task test_fatal_after_command();
   steps.push_back(step_expect(REG_CMD_HEAD, 32'h0));
   steps.push_back(step_expect(REG_CPL_TAIL, 32'h0));
   push_err_regs(steps, info, cpl_base);
+  // active and not halted, so the tables refuse writes
+  steps.push_back(step_write(REG_SET + SET_STRIDE * desc.op[10:8] + 4, 32'h3, RESP_SLVERR));
+  steps.push_back(step_expect(REG_SET + SET_STRIDE * desc.op[10:8] + 4,
+                              shadow_value(REG_SET + SET_STRIDE * desc.op[10:8] + 4)));
   reg_script(steps, "record write error after a computed command");
   if ((shadow_value(REG_IRQ_ENABLE) & IRQ_FATAL) != 0 && irq !== 1'b1)
     fail("irq low with STATUS.FATAL set and IRQ_ENABLE.FATAL set");

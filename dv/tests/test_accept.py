@@ -27,6 +27,8 @@ def memory_profile(seed):
             f"+poll_gap={rng.choice([1, 32, 500])}"]
     if rng.random() < 0.3:
         args.append("+no_interleave")
+    if rng.random() < 0.5:
+        args.append("+axil_strobe_random")
     return args
 
 
