@@ -481,13 +481,13 @@ module tb_top
       if (index != cmd_index_next)
         fail($sformatf(
              "record in slot %0d has ring index %0d, expected %0d", slot, index, cmd_index_next));
-      if (u_mem.record_cycles.exists(base)) begin
-        if (last_record[2] != u_mem.record_cycles[base])
+      if (u_mem.record_cycles.exists(u_mem.low_addr(base))) begin
+        if (last_record[2] != u_mem.record_cycles[u_mem.low_addr(base)])
           fail($sformatf(
                "record in slot %0d has CYCLES %0d, the bench measured %0d",
                slot,
                last_record[2],
-               u_mem.record_cycles[base]
+               u_mem.record_cycles[u_mem.low_addr(base)]
                ));
       end
       if (last_record[6] != 0 || last_record[7] != 0)

@@ -12,6 +12,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from smmodel.arith import find_primes  # noqa: E402
 from smmodel.bfv import encrypt, relin_key, ternary  # noqa: E402
+from smmodel.case import scale_edge_inputs  # noqa: E402
 from smmodel.engine import Machine  # noqa: E402
 from smmodel.layout import (CONST_WORDS, DESCRIPTOR_BYTES, ENTRIES, OP_MUL, OP_MUL_RELIN,  # noqa: E402
                             PAGE, PRIME_STRIDE, RECORD_BYTES, REG_CMD_BASE_HI,
@@ -210,9 +211,16 @@ class Case:
                 plain = self.nprng.integers(0, ps.t, size=ps.n, dtype=np.int64)
                 return self.place(encrypt(ps, self.secrets[s], plain, self.nprng))
 
-            a = fresh()
-            # squaring reads one ciphertext through both operand addresses
-            b = a if rng.random() < 0.25 else fresh()
+            edge = rng.random() < self.shape.get("edge", 0.25)
+            if edge:
+                # a crafted near the LIFT and SCALE_A decisions at one half, b = (1, 0)
+                crafted, unit = scale_edge_inputs(ps, self.nprng)
+                a = self.place(crafted)
+                b = self.place(unit)
+            else:
+                a = fresh()
+                # squaring reads one ciphertext through both operand addresses
+                b = a if rng.random() < 0.25 else fresh()
             key = 0
             if opcode == OP_MUL_RELIN:
                 if s not in keys:
@@ -222,7 +230,7 @@ class Case:
             out = self.alloc(4 * polys * ps.l * ps.n)
             tag = rng.getrandbits(32)
             self.commands.append(dict(index=index, set=s, opcode=opcode, polys=polys, a=a, b=b,
-                                      key=key, out=out, tag=tag))
+                                      key=key, out=out, tag=tag, edge=edge))
         self.ws_base = self.alloc(max(workspace_bytes(ps) for ps in self.sets))
 
     def make_rings(self):
@@ -426,7 +434,8 @@ class Case:
                        p_entry=ps.p_entry, consts=ps.consts)
                   for ps, spec, slot in zip(self.sets, self.specs, self.slots)],
             commands=[dict(index=c["index"], op="MUL" if c["opcode"] == OP_MUL else "MUL_RELIN",
-                           set=c["set"], square=c["a"] == c["b"]) for c in self.commands],
+                           set=c["set"], square=c["a"] == c["b"], edge=c["edge"])
+                      for c in self.commands],
             cmd_log2=self.cmd_log2, cpl_log2=self.cpl_log2, cmd_field=self.cmd_size_field,
             cpl_field=self.cpl_size_field, cmd_base=hex(self.cmd_base), high=hex(self.high),
             cpl_base=hex(self.cpl_base), irq_enable=self.irq_enable, tails=self.tails,

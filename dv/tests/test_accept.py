@@ -13,6 +13,10 @@ from test_top import check_output, seed_args
 OP_MUL = 1
 OP_MUL_RELIN = 2
 
+# shipped builds that no other top-level test simulates: four and eight butterflies at N up to 2^14
+BUILDS.setdefault("b4", dict(BUTTERFLIES=4, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256))
+BUILDS.setdefault("b8", dict(BUTTERFLIES=8, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256))
+
 
 def memory_profile(seed):
     """Memory and register-port timing drawn from the seed."""
@@ -46,6 +50,10 @@ RANDOM_RUNS = [
     ("mid", 202, dict(logn=[13], l=[4], sets=1, commands=2)),
     ("small", 301, dict(logn=[12], l=[2], sets=2, commands=3, move=1.0)),
     ("small", 302, dict(logn=[12], l=[2], sets=1, commands=2, high=0x3C)),
+    ("b4", 701, dict(logn=[13], l=[2], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("b4", 702, dict(logn=[14], l=[1], sets=1, commands=1, first_op=OP_MUL)),
+    ("b8", 711, dict(logn=[14], l=[1], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("b8", 712, dict(logn=[13], l_max=3, sets=2, commands=2)),
     # l = L_MAX on the builds that otherwise run only l = 1
     ("lmax3", 601, dict(logn=[12], l=[3], sets=1, commands=2)),
     ("lmax5", 602, dict(logn=[12], l=[5], sets=1, commands=1, first_op=OP_MUL_RELIN)),
