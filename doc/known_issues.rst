@@ -87,3 +87,21 @@ Verification
 - Mutant ``m32`` (sm_bconv_ctl) is waived as equivalent with the reason given
   in its row of ``dv/mutants/mutants.tsv``. An eqy proof of it did not get past
   reading the design.
+- The acceptance tests (``dv/tests/test_accept.py``) leave these rules of
+  ``interface.rst`` untested at the top level: a reset while the ring is
+  halted or fatal, an AXI4-Lite read and write of one register in the same
+  cycle, a status bit set in the same cycle as its write-one-to-clear, a read
+  and a write error in the same cycle, a ring of 4,096 entries wrapped with
+  computing commands, and addresses between 64 MiB and 4 GiB (the bench
+  memory holds 64 MiB, and ``+addr_high`` only sets bits 39:32).
+- ``interface.rst`` does not say what an access to a register offset that is
+  not word aligned does, when ``ERR_INFO`` and ``ERR_ADDR`` are cleared, what
+  ``RESUME`` or ``FATAL_CLEAR`` do when the ring is not halted or fatal, or
+  whether ``ADDR_OUT`` may overlap ``ADDR_A`` or ``ADDR_B``. No test checks
+  these cases.
+- The model's register machine (``dv/model/smmodel/engine.py``) does not
+  drop descriptor address bits above ``AXI_ADDR_W`` and takes a
+  ``*_LOG2SIZE`` field above 12 as its value rather than as 12. The random
+  acceptance cases therefore give the model clean values and put the garbage
+  only into the bench's image, so these two rules are checked against the
+  bench alone.

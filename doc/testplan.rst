@@ -104,8 +104,16 @@ narrow builds.
        with garbage in reserved register bits, descriptor bytes 40 to 63,
        address bits above ``AXI_ADDR_W``, the unused key address of MUL and
        the upper bits of ``CMD_TAIL``, a random ``IRQ_ENABLE`` and memory
-       and register-port timing drawn from the seed. Two seeds put every
-       address above 4 GiB (``+addr_high``)
+       and register-port timing drawn from the seed, with random write
+       strobes on the register port (which the block ignores). Some
+       commands take crafted inputs next to the LIFT and SCALE_A decisions
+       at one half. When the commands go in two doorbells, the host may
+       move both rings and the workspace and change ``IRQ_ENABLE`` while
+       idle in between. Two seeds put every address above 4 GiB
+       (``+addr_high``), where the memory model checks bits 39:32 of every
+       burst. Besides the usual builds it runs ``b4`` and ``b8``
+       (``BUTTERFLIES`` 4 and 8 at ``LOGN_MAX`` 14) at N = 2^13 and 2^14,
+       and l = ``L_MAX`` on the ``lmax`` builds
    * - ``test_accept.py::test_random_error``
      - SLVERR or DECERR on a burst drawn from the seed (key, input and
        workspace reads, workspace and output writes), and reset in traffic,
@@ -113,12 +121,18 @@ narrow builds.
    * - ``test_accept.py::test_directed``, ``enable_clear``
      - ``CTRL.ENABLE`` cleared while a command runs: that command completes,
        nothing is fetched with two commands queued, also after the same tail
-       is written again, and setting ENABLE runs them, with a doorbell rung
-       while one of them runs
+       is written again, the tables refuse access, and setting ENABLE runs
+       them, with a doorbell rung while one of them runs
    * - ``test_accept.py::test_directed``, ``set_write_while_halted``
      - While halted with a command queued, SET, PRIME and CONST take writes
-       and CONST reads return data; the queued command runs bit-exact on a
-       set written while halted
+       and CONST reads return data, and the queued command runs bit-exact
+       on a set written while halted
+   * - ``test_accept.py::test_directed``, ``fatal_after_command``
+     - SLVERR on the record write of a command that computed its result:
+       the output is complete, ``FATAL`` stops the engine with ``CMD_HEAD``
+       and ``CPL_TAIL`` unchanged and the tables refuse writes, and
+       ``FATAL_CLEAR`` writes the same record again before a queued copy
+       runs bit-exact
    * - ``test_accept.py::test_directed``, others
      - Reset in traffic on the small and mid builds, and a key fetch error
        on the mid build

@@ -40,7 +40,7 @@ def pick_t(rng):
 
 
 def pick_primes(rng, logn, count, used):
-    """count distinct unused primes for log2 N from the top, the bottom or the middle of the range."""
+    """Distinct unused primes for log2 N from the top, the bottom or the middle of the range."""
     side = rng.choice(["high", "low", "middle"])
     skip = rng.randrange(40, 400) if side == "middle" else 0
     pool = find_primes(logn, count + len(used) + 8, "high" if side == "middle" else side, skip)
@@ -376,14 +376,16 @@ class Case:
                 lines += [(record // 4 + i, d, m) for i, (d, m) in enumerate(zip(data, masks))]
             # upper bits of a written index are ignored
             doorbell = tail | self.rng.getrandbits(32 - self.cmd_log2) << self.cmd_log2
-            ops += [f"submit {doorbell & 0xFFFF_FFFF:x}", f"wait {tail}", f"check check{number}.hex"]
+            ops += [f"submit {doorbell & 0xFFFF_FFFF:x}", f"wait {tail}",
+                    f"check check{number}.hex"]
             checks[f"check{number}.hex"] = lines
             done = tail
         ops.append("end")
 
         image = list(self.regions)
         for command in self.commands:
-            image.append((self.ring_bases(command["index"])[0] + DESCRIPTOR_BYTES * command["index"],
+            base = self.ring_bases(command["index"])[0]
+            image.append((base + DESCRIPTOR_BYTES * command["index"],
                           np.array(self.descriptor(command, garbage=True), dtype=np.uint64)))
         image.sort(key=lambda region: region[0])
         with open(out / "mem.hex", "w") as handle:
@@ -417,7 +419,7 @@ class Case:
         return out
 
     def timeout_cycles(self):
-        """Watchdog per command: a serial estimate at four butterflies and 128-bit beats, times four."""
+        """Watchdog: a serial estimate at four butterflies and 128-bit beats, times four."""
         total = 0
         for command in self.commands:
             ps = self.sets[command["set"]]
