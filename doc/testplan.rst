@@ -121,12 +121,14 @@ narrow builds.
    * - ``test_accept.py::test_directed``, ``enable_clear``
      - ``CTRL.ENABLE`` cleared while a command runs: that command completes,
        nothing is fetched with two commands queued, also after the same tail
-       is written again, the tables refuse access, and setting ENABLE runs
-       them, with a doorbell rung while one of them runs
+       is written again or ``RESUME`` is written, the tables refuse access,
+       and setting ENABLE runs them, with a doorbell rung while one of them
+       runs
    * - ``test_accept.py::test_directed``, ``set_write_while_halted``
      - While halted with a command queued, SET, PRIME and CONST take writes
-       and CONST reads return data, and the queued command runs bit-exact
-       on a set written while halted
+       and CONST reads return data. ``RESUME`` written with ENABLE clear
+       leaves the halt without a fetch, and once ENABLE is set the queued
+       command runs bit-exact on a set written while halted
    * - ``test_accept.py::test_directed``, ``fatal_after_command``
      - SLVERR on the record write of a command that computed its result:
        the output is complete, ``FATAL`` stops the engine with ``CMD_HEAD``

@@ -56,7 +56,10 @@ task test_enable_clear();
   reg_script(steps, "disabled with two commands queued");
   reg_read(REG_CONST + 4 * set.consts, data, RESP_SLVERR);
   if (data != 0) fail($sformatf("refused CONST read returned 0x%08h", data));
-  expect_no_fetch(20000, 1, "ENABLE clear and the same tail written again");
+  expect_no_fetch(10000, 1, "ENABLE clear and the same tail written again");
+  steps.push_back(step_write(REG_CTRL, CTRL_RESUME));
+  reg_script(steps, "RESUME with ENABLE clear and no halt");
+  expect_no_fetch(10000, 1, "RESUME with ENABLE clear and no halt");
 
   // enable again, then ring for a fourth command while the second runs
   u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
@@ -79,7 +82,8 @@ endtask
 // While the ring is halted with a command queued, SET, PRIME and CONST take
 // writes and CONST reads return data. The host fills a parameter set that was
 // invalid when the queued command was submitted, and after RESUME the command
-// must run on it, bit-exact.
+// must run on it, bit-exact. RESUME written with ENABLE clear leaves the halt
+// without fetching.
 task test_set_write_while_halted();
   reg_step_t steps[$];
   desc_t desc;
@@ -139,7 +143,15 @@ task test_set_write_while_halted();
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));
   reg_script(steps, "table access while halted");
 
-  resume();
+  // RESUME with ENABLE clear leaves the halt but fetches nothing until ENABLE is set
+  steps.push_back(step_write(REG_IRQ_STATUS, IRQ_HALT));
+  steps.push_back(step_write(REG_CTRL, CTRL_RESUME));
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE, 32'hF));
+  reg_script(steps, "RESUME with ENABLE clear");
+  halt_seen = 1'b0;
+  expect_no_fetch(3000, 1, "RESUME with ENABLE clear");
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
+  reg_script(steps, "ENABLE after RESUME");
   wait_records(2, timeout_cycles);
   expect_record(1, good.tag, RECORD_DONE, 32'h0, 64'h0, "command on the set written while halted");
   compare_words(expected, "output on the set written while halted");
