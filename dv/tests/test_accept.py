@@ -86,8 +86,12 @@ def run(binary, log, plusargs, timeout):
     return output
 
 
-@pytest.mark.parametrize("build,seed,shape", RANDOM_RUNS,
-                         ids=[f"{build}-s{seed}" for build, seed, _ in RANDOM_RUNS])
+def random_param(build, seed, shape):
+    marks = [pytest.mark.slow] if 14 in shape["logn"] else []
+    return pytest.param(build, seed, shape, id=f"{build}-s{seed}", marks=marks)
+
+
+@pytest.mark.parametrize("build,seed,shape", [random_param(*run) for run in RANDOM_RUNS])
 def test_random_case(build, seed, shape, bench, sim_timeout):
     """Random sets, table placement, constant layout, rings and memory timing, bit-exact."""
     binary = bench(build)
