@@ -1,0 +1,157 @@
+"""Release acceptance tests: random model cases on fixed seeds, and ring control scenarios."""
+
+import fcntl
+import json
+import random
+
+import pytest
+
+import accept_cases
+from conftest import BUILD, BUILDS, ROOT, _digest, case_spec, run_logged
+from test_top import check_output, seed_args
+
+OP_MUL = 1
+OP_MUL_RELIN = 2
+
+# shipped builds that no other top-level test simulates: four and eight butterflies at N up to 2^14
+BUILDS.setdefault("b4", dict(BUTTERFLIES=4, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256))
+BUILDS.setdefault("b8", dict(BUTTERFLIES=8, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256))
+
+
+def memory_profile(seed):
+    """Memory and register-port timing drawn from the seed."""
+    rng = random.Random(seed * 7919)
+    lat_min = rng.choice([1, 1, 40, 150, 290])
+    lat_max = lat_min + rng.choice([3, 60, 320, 600])
+    args = [f"+lat_min={lat_min}", f"+lat_max={lat_max}",
+            f"+stall_pct={rng.choice([0, 10, 30, 60, 90])}",
+            f"+blat_max={rng.choice([1, 8, 64, 400])}",
+            f"+axil_skew_pct={rng.choice([0, 30, 80, 100])}",
+            f"+axil_ready_delay={rng.choice([0, 2, 9])}",
+            f"+poll_gap={rng.choice([1, 32, 500])}"]
+    if rng.random() < 0.3:
+        args.append("+no_interleave")
+    if rng.random() < 0.5:
+        args.append("+axil_strobe_random")
+    return args
+
+
+# build, seed, shape: logn choices, l choices or l_max, sets, commands, high address byte,
+# and the chance that the rings and the workspace move between two doorbells
+RANDOM_RUNS = [
+    ("default", 101, dict(logn=[12, 13], sets=3, commands=3)),
+    ("default", 102, dict(logn=[12, 13], sets=3, commands=3)),
+    ("default", 103, dict(logn=[12, 13], l_max=5, sets=2, commands=4, move=1.0)),
+    ("default", 111, dict(logn=[12], l_max=4, sets=2, commands=2, high=0xA5)),
+    ("default", 501, dict(logn=[14], l_max=2, sets=1, commands=1, first_op=OP_MUL)),
+    ("default", 502, dict(logn=[14], l_max=3, sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("narrow", 401, dict(logn=[12, 13], l_max=4, sets=2, commands=2)),
+    ("mid", 201, dict(logn=[12, 13], sets=2, commands=3)),
+    ("mid", 202, dict(logn=[13], l=[4], sets=1, commands=2)),
+    ("small", 301, dict(logn=[12], l=[2], sets=2, commands=3, move=1.0)),
+    ("small", 302, dict(logn=[12], l=[2], sets=1, commands=2, high=0x3C)),
+    ("b4", 701, dict(logn=[13], l=[2], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("b4", 702, dict(logn=[14], l=[1], sets=1, commands=1, first_op=OP_MUL)),
+    ("b8", 711, dict(logn=[14], l=[1], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("b8", 712, dict(logn=[13], l_max=3, sets=2, commands=2)),
+    # l = L_MAX on the builds that otherwise run only l = 1
+    ("lmax3", 601, dict(logn=[12], l=[3], sets=1, commands=2)),
+    ("lmax5", 602, dict(logn=[12], l=[5], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("lmax6", 603, dict(logn=[13], l=[6], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+    ("lmax7", 604, dict(logn=[12], l=[7], sets=1, commands=1, first_op=OP_MUL_RELIN)),
+]
+
+
+def random_case(build, seed, shape):
+    """Generates the case once per build, seed and shape; parallel workers share it."""
+    limits = BUILDS[build]
+    name = f"{build}_s{seed}"
+    directory = BUILD / "accept_cases" / name
+    directory.parent.mkdir(parents=True, exist_ok=True)
+    sources = [ROOT / "dv" / "tests" / "accept_cases.py"]
+    sources += sorted((ROOT / "dv" / "model").rglob("*.py"))
+    digest = _digest(sources, [str(seed), json.dumps(shape, sort_keys=True), json.dumps(limits)])
+    stamp = directory.parent / f"{name}.stamp"
+    with open(directory.parent / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (stamp.exists() and stamp.read_text() == digest):
+            accept_cases.generate(seed, limits, shape, directory)
+            stamp.write_text(digest)
+    return directory
+
+
+def run(binary, log, plusargs, timeout):
+    code, output = run_logged([binary] + plusargs, log, timeout)
+    check_output(code, output, log)
+    return output
+
+
+def random_param(build, seed, shape):
+    marks = [pytest.mark.slow] if 14 in shape["logn"] else []
+    return pytest.param(build, seed, shape, id=f"{build}-s{seed}", marks=marks)
+
+
+@pytest.mark.parametrize("build,seed,shape", [random_param(*run) for run in RANDOM_RUNS])
+def test_random_case(build, seed, shape, bench, sim_timeout):
+    """Random sets, table placement, constant layout, rings and memory timing, bit-exact."""
+    binary = bench(build)
+    case_dir = random_case(build, seed, shape)
+    plusargs = [f"+case={case_dir}"] + memory_profile(seed) + seed_args(seed)
+    if "high" in shape:
+        plusargs.append(f"+addr_high={shape['high']:x}")
+    run(binary, BUILD / f"tb_{build}" / f"accept_s{seed}.log", plusargs, sim_timeout)
+
+
+# directed scenarios: test, model case, build, extra plusargs
+DIRECTED_RUNS = [
+    ("enable_clear", "mulrelin_l1", "default", []),
+    ("enable_clear", "mulrelin_l1", "small", []),
+    ("set_write_while_halted", "mulrelin_l1", "default", []),
+    ("set_write_while_halted", "mulrelin_l4_d3", "mid", []),
+    ("fatal_after_command", "mulrelin_l1", "default", []),
+    ("fatal_after_command", "mulrelin_l4_d3", "mid", []),
+    ("reset_mid_traffic", "mulrelin_l1", "small", ["+resets=3"]),
+    ("reset_mid_traffic", "mulrelin_l4_d3", "mid", ["+resets=3"]),
+    ("slverr_key_fetch", "mulrelin_l4_d3", "mid", ["+err_after=7"]),
+]
+
+
+@pytest.mark.parametrize("test,name,build,extra", DIRECTED_RUNS,
+                         ids=[f"{t}-{n}-{b}" for t, n, b, _ in DIRECTED_RUNS])
+def test_directed(test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
+    limits = BUILDS[build]
+    for spec in case_spec(name)["sets"]:
+        assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
+    binary = bench(build)
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / f"tb_{build}" / f"accept_{test}_{name}_s{tb_seed}.log"
+    run(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
+        sim_timeout)
+
+
+# AXI errors and resets at random points of random cases: build, seed, shape, test
+ERROR_SHAPE = dict(logn=[12], l_max=4, sets=1, commands=2, first_op=OP_MUL_RELIN)
+ERROR_RUNS = [
+    ("default", 121, ERROR_SHAPE, "slverr_key_fetch"),
+    ("default", 122, ERROR_SHAPE, "slverr_workspace_read"),
+    ("default", 123, ERROR_SHAPE, "slverr_workspace_write"),
+    ("default", 124, ERROR_SHAPE, "reset_mid_traffic"),
+    ("mid", 221, dict(ERROR_SHAPE, logn=[13]), "slverr_input_fetch"),
+    ("mid", 222, dict(ERROR_SHAPE, logn=[13]), "reset_mid_traffic"),
+    ("small", 321, ERROR_SHAPE, "slverr_output_write"),
+    ("small", 322, ERROR_SHAPE, "slverr_key_fetch"),
+]
+
+
+@pytest.mark.parametrize("build,seed,shape,test", ERROR_RUNS,
+                         ids=[f"{test}-{build}-s{seed}" for build, seed, _, test in ERROR_RUNS])
+def test_random_error(build, seed, shape, test, bench, sim_timeout):
+    """The first command fails on a burst drawn from the seed, then runs again bit-exact."""
+    binary = bench(build)
+    case_dir = random_case(build, seed, shape)
+    rng = random.Random(seed)
+    # every window below holds more than 60 bursts at N = 2^12 on either port width
+    plusargs = [f"+test={test}", f"+case={case_dir}", f"+err_after={rng.randint(1, 60)}",
+                f"+err_resp={rng.choice([2, 3])}", f"+resets={rng.randint(1, 3)}"]
+    plusargs += memory_profile(seed) + seed_args(seed)
+    run(binary, BUILD / f"tb_{build}" / f"accept_{test}_s{seed}.log", plusargs, sim_timeout)
