@@ -49,6 +49,21 @@ def test_modred_range():
     run_sby("modred", sby, tasks)
 
 
+def test_modred_value():
+    """Barrett reducer output equals x mod p for every 12-bit prime: quotient error at most two."""
+    work = BUILD / "modred_value"
+    work.mkdir(parents=True, exist_ok=True)
+    sby = work / "modred_value.sby"
+    gen = subprocess.run(
+        [sys.executable, str(ROOT / "dv/formal/modred_value/gen_sby.py"), str(sby),
+         str(ROOT / "rtl"), str(ROOT / "dv/formal/modred_value")],
+        capture_output=True, text=True, check=True,
+    )
+    tasks = gen.stdout.split()
+    assert len(tasks) > 200, "too few primes in the task list"
+    run_sby("modred_value", sby, tasks)
+
+
 
 def task_options(sby, task):
     """Mode and depth of one task from the [options] section of an sby file."""
@@ -120,3 +135,9 @@ def test_seq_order():
 def test_cmd_ring():
     """Every ring entry fetched, handed over and recorded once, unbounded, with its covers."""
     run_proof("cmd_ring", ["prove", "resume", "fatal", "wrap", "fetch_err"])
+
+
+def test_mac_fold():
+    """No lazy sum that sm_mac closes reaches the fold arm of sm_mac_red, unbounded, with its covers,
+    and sm_mac_core issues its beats in the schedule that proof assumes."""
+    run_proof("mac_fold", ["prove", "cover", "sched"])
