@@ -69,21 +69,38 @@ Verification
   and writes in one cycle are first proven in the ``b4_n8`` task, and several
   lanes per cycle in ``b8_n7`` and ``b16_n8``. Ownership and pass order are
   checked in simulation only.
-- The reducer proof shows that the Barrett output is below p for every 12-bit
-  prime and every input. The stronger statement, that the output equals the
-  product mod p, did not finish within five minutes per prime with any engine
-  tried, so it is shown by simulation only (unit benches of sm_ntt, sm_mac and
-  sm_bconv against independent arithmetic).
+- The reducer value proof (``modred_value``) has no concurrent SVA
+  counterpart. In simulation the value is checked by the unit benches of
+  sm_ntt, sm_mac and sm_bconv against independent arithmetic. Its 255 tasks
+  add about 77 minutes of CPU time to ``make formal`` (one run with
+  ``JOBS=2`` took 74 minutes of wall clock on a loaded 8-core machine), which
+  takes the target further from its aim of about 10 minutes. Each task needs
+  6 to 12 s alone, against 1 to 3 s per prime for the range proof ``modred``,
+  whose statement it implies.
 - Branches not covered by ``make coverage`` and not excluded: the saturation
   of the command cycle counter in ``sm_cmd_ring`` (reached only after
   2^32 - 1 cycles, about 12 s at 360 MHz, which no simulation runs), the
   default arm of the state case in ``sm_bconv_ctl``, the hold of
-  ``sm_modmul`` when ``en`` is low (every instance ties ``en`` high), the
-  arm of the fold in ``sm_mac_red`` taken when the low 62 bits of a lazy sum
-  plus the fold constant reach 2^62 (by reasoning unreachable, because a sum
-  of at most two products below p^2 and one residue stays below
-  2^63 - 2^31, but neither excluded nor proven), and a read of a register index past the
-  file in ``sm_ntt_seed_file``.
+  ``sm_modmul`` when ``en`` is low (every instance ties ``en`` high), and a
+  read of a register index past the file in ``sm_ntt_seed_file``.
+- The fold arm of ``sm_mac_red`` is excluded from coverage on the strength of
+  ``mac_fold`` (``make formal``), which proves it unreachable at one lane
+  group (four butterflies). The eight- and sixteen-butterfly schedules and the
+  operands of the Karatsuba product are not covered by that proof, and the
+  bound of a closed sum is not yet asserted as concurrent SVA in simulation.
 - Mutant ``m32`` (sm_bconv_ctl) is waived as equivalent with the reason given
-  in its row of ``dv/mutants/mutants.tsv``. An eqy proof of it did not get past
-  reading the design.
+  in its row of ``dv/mutants/mutants.tsv``, and no proof of it passes yet. The
+  runner's eqy configuration writes ``read_verilog -lib`` with no file when a
+  proof has no black boxes, which is a syntax error, and with an empty module
+  list its ``setattr`` lines would select the whole design. Once those lines
+  are left out, Yosys ``sim`` (the reset step) does not finish on the
+  unoptimized module, but does after ``opt; memory_map; opt``. eqy then proves
+  every partition except the one of ``state_reg``, because the register pipe
+  of constant reads takes ``crd_valid`` as a free partition input, so a read
+  can return in ``ST_DIR_WAIT`` without a directory flag. With ``insbuf off``
+  that input is gone, but the base case still fails after four steps. A
+  SymbiYosys miter of the two modules (a renamed copy of the mutant, a common
+  reset, every register equal at the start) passes its base case to 6 cycles
+  from reset. Its induction fails at depth 3 on unreachable states (a table
+  counter past the entry count of the block, a read of an output entry past
+  the array) and did not finish at depth 6 within 8 minutes.

@@ -106,7 +106,10 @@ Formal
 ------
 
 SymbiYosys proves the Barrett reducer's output range at 12-bit primes
-(``dv/formal/modmul``). It proves, unbounded, that the scratchpad accesses of
+(``dv/formal/modmul``). At the same primes it proves that the output equals
+x mod p, through a quotient error of at most two (``dv/formal/modred_value``).
+It proves, unbounded at one lane group, that no lazy sum of sm_mac reaches the
+fold arm of ``sm_mac_red`` (``dv/formal/mac_fold``). It proves, unbounded, that the scratchpad accesses of
 sm_ntt fall in distinct banks in every cycle, at N = 2^5 with four butterflies
 and from N = 2^6 to 2^8 with four, eight and sixteen (``dv/formal/ntt_banks``).
 A cover task of depth 64 cycles shows that every transfer of both directions,
