@@ -26,7 +26,7 @@ COV_REPORT = $(PYTHON) dv/cover/report.py --build $(COV_BUILD) --flags "$(COV_FL
 vl_g    = $(foreach g,$(G_$(1)),-G$(g))
 slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
-.PHONY: all lint lint-format format elab test test-unit test-top coverage formal e2e util synth pnr gls mutants clean ci
+.PHONY: all lint lint-format format elab test test-unit test-top coverage formal formal-all e2e util synth pnr gls mutants clean ci
 
 all: lint elab test
 
@@ -87,6 +87,10 @@ test-top:
 
 formal:
 	JOBS=$(JOBS) $(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
+
+# as formal, with the reducer value proved at every prime instead of a sample
+formal-all:
+	SM_FORMAL_ALL=1 JOBS=$(JOBS) $(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
 
 util:
 	cd dv/tests && $(PYTHON) run_util.py

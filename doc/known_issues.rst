@@ -67,11 +67,10 @@ Verification
 - The reducer value proof (``modred_value``) has no concurrent SVA
   counterpart. In simulation the value is checked by the unit benches of
   sm_ntt, sm_mac and sm_bconv against independent arithmetic. Its 255 tasks
-  add about 77 minutes of CPU time to ``make formal`` (one run with
-  ``JOBS=2`` took 74 minutes of wall clock on a loaded 8-core machine), which
-  takes the target further from its aim of about 10 minutes. Each task needs
-  6 to 12 s alone, against 1 to 3 s per prime for the range proof ``modred``,
-  whose statement it implies.
+  take about 77 minutes of CPU time, so ``make formal`` (and CI) proves 33 of
+  the primes, every eighth and the two ends, and only ``make formal-all``
+  proves them all. The full set passed once, in 74 minutes of wall clock with
+  ``JOBS=2`` on a loaded 8-core machine.
 - Branches not covered by ``make coverage`` and not excluded: the saturation
   of the command cycle counter in ``sm_cmd_ring`` (reached only after
   2^32 - 1 cycles, about 12 s at 360 MHz, which no simulation runs), the

@@ -61,6 +61,10 @@ def test_modred_value():
     )
     tasks = gen.stdout.split()
     assert len(tasks) > 200, "too few primes in the task list"
+    # Every prime takes about 77 CPU minutes in all, so CI proves every eighth
+    # one and the two ends of the range; make formal-all proves them all.
+    if os.environ.get("SM_FORMAL_ALL") != "1":
+        tasks = tasks[::8] + ([tasks[-1]] if (len(tasks) - 1) % 8 else [])
     run_sby("modred_value", sby, tasks)
 
 
