@@ -5,8 +5,9 @@
 #
 #   dv/gls/run.sh                        netlist of the whole layout build
 #   GLS_UNITS="sm_seq sm_cmd" dv/gls/run.sh
-#                                        netlists of units laid out with
-#                                        syn/run_pnr.sh, RTL for the rest
+#                                        netlists of these units, RTL for
+#                                        the rest; a unit laid out with
+#                                        syn/run_pnr.sh brings its own
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -38,8 +39,19 @@ else
   replaced=()
   mkdir -p "$build"
   for unit in $units; do
+    # the netlist of the unit's layout run, else a synthesis of its own
     netlist="$root/build/syn/pnr/${unit}_pnr/results/asap7/${unit}_pnr/base/1_2_yosys.v"
-    [ -f "$netlist" ] || { echo "GLS FAIL: no netlist of $unit, run syn/run_pnr.sh -t $unit"; exit 1; }
+    if [ ! -f "$netlist" ]; then
+      netlist="$root/build/syn/gls_units/$unit/results/asap7/$unit/base/1_2_yosys.v"
+      if [ ! -f "$netlist" ]; then
+        synth_args=()
+        for param in "${params[@]}"; do
+          grep -q "parameter  *${param%%=*}\b" "$root/rtl/${unit#sm_}/$unit.v" && synth_args+=(-G "$param")
+        done
+        "$root/syn/run_synth.sh" -N -t "$unit" -n "gls_units/$unit" -a "${synth_args[@]}" ||
+          { echo "GLS FAIL: synthesis of $unit"; exit 1; }
+      fi
+    fi
     # The unit netlist is renamed and wrapped in a module that takes the
     # build parameters of sm_top, checks them and connects every port.
     sed "s/^module $unit(/module ${unit}_gate(/" "$netlist" > "$build/${unit}_gate.v"

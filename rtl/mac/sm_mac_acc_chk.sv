@@ -2,21 +2,26 @@
 module sm_mac_acc_chk #(
     parameter RED_GROUPS = 2
 ) (
-    input                  clk,
-    input                  rst_n,
-    input                  en,
-    input                  in_take,
-    input                  in_ready,
-    input [           2:0] in_close,
-    input [           2:0] pend_reg,
-    input [           2:0] issue,
-    input [      8*64-1:0] acc0,
-    input [      8*64-1:0] acc1,
-    input [      8*64-1:0] acc2,
-    input [RED_GROUPS-1:0] slot_valid,
-    input [           1:0] slot_acc0,
-    input [           1:0] slot_acc1
+    input                       clk,
+    input                       rst_n,
+    input                       en,
+    input                       in_take,
+    input                       in_ready,
+    input [                2:0] in_close,
+    input [                2:0] pend_reg,
+    input [                2:0] issue,
+    input [           8*64-1:0] acc0,
+    input [           8*64-1:0] acc1,
+    input [           8*64-1:0] acc2,
+    input [     RED_GROUPS-1:0] slot_valid,
+    input [                1:0] slot_acc0,
+    input [                1:0] slot_acc1,
+    input [     RED_GROUPS-1:0] red_valid,
+    input [RED_GROUPS*8*64-1:0] red_x
 );
+
+  // largest closed sum, two products of residues below 2^31 - 1 plus a residue
+  localparam [63:0] SUM_MAX = 64'h7FFF_FFFC_8000_0006;
 
   // a beat enters only when no sum is left pending
   a_take_ready :
@@ -48,6 +53,16 @@ module sm_mac_acc_chk #(
       slot_valid[1] |-> slot_valid[0] && slot_acc0 != slot_acc1);
   end
 
+  // no sum handed to a reducer reaches the fold arm of sm_mac_red
+  genvar g, k;
+  for (g = 0; g < RED_GROUPS; g = g + 1) begin : g_group
+    for (k = 0; k < 8; k = k + 1) begin : g_coef
+      a_sum_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        red_valid[g] |-> red_x[(g*8+k)*64+:64] <= SUM_MAX);
+    end
+  end
+
 endmodule
 
 bind sm_mac_acc sm_mac_acc_chk #(
@@ -66,5 +81,7 @@ bind sm_mac_acc sm_mac_acc_chk #(
     .acc2      (acc_reg[2]),
     .slot_valid(slot_valid),
     .slot_acc0 (slot_acc[0]),
-    .slot_acc1 (slot_acc[RED_GROUPS-1])
+    .slot_acc1 (slot_acc[RED_GROUPS-1]),
+    .red_valid (red_valid),
+    .red_x     (red_x)
 );
