@@ -1,8 +1,11 @@
 """SymbiYosys proofs. Every task of every proof must end in PASS."""
+import json
 import os
 import re
+import resource
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -20,10 +23,16 @@ def run_sby(name, sby, tasks, cwd=None):
     done = []
     for start in range(0, len(tasks), BATCH):
         batch = tasks[start:start + BATCH]
+        before, wall = resource.getrusage(resource.RUSAGE_CHILDREN), time.monotonic()
         proc = subprocess.run(
             ["sby", "-f", "-j", JOBS, "--prefix", str(work / name), str(sby)] + batch,
             cwd=cwd or work, capture_output=True, text=True, timeout=3600,
         )
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+        with open(BUILD / "cpu.jsonl", "a") as handle:
+            handle.write(json.dumps(dict(name=name, tasks=len(batch), cpu=round(cpu, 2),
+                                         wall=round(time.monotonic() - wall, 2))) + "\n")
         out = proc.stdout + proc.stderr
         log.append(out)
         done += re.findall(r"\[(\S+)\] DONE \((\w+), rc=\d+\)", out)
@@ -107,7 +116,8 @@ def test_seq_order():
     """No pass issued before the earlier passes it depends on have completed: the scoreboard
     and ready bits unbounded at a reduced size, the whole of sm_seq bounded."""
     bounded = ["slot_mul", "limb_mul", "slot_free", "limb_free"]
-    run_proof("seq_order", ["sb", "sb_cover"] + bounded)
+    # the two long bounded tasks go first, so that neither starts last
+    run_proof("seq_order", ["slot_free", "limb_free", "slot_mul", "limb_mul", "sb", "sb_cover"])
     sby = ROOT / "dv/formal/seq_order/seq_order.sby"
     lines = ["seq_order_sb: unbounded, k-induction"]
     for task in bounded:

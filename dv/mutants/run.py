@@ -3,6 +3,7 @@
 import argparse
 import csv
 import hashlib
+import json
 import os
 import re
 import shlex
@@ -203,7 +204,7 @@ def run_test(workdir, test, limit, log):
         proc = subprocess.Popen(["stdbuf", "-oL", "bash", script, *args], cwd=workdir, env=env, stdout=out,
                                 stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            status = proc.wait(timeout=limit)
+            status, usage = wait_with_usage(proc, limit)
         except subprocess.TimeoutExpired:
             # The timeout command of a run script moves its child into a group
             # of its own, so stop every descendant by id as well as the group.
@@ -213,9 +214,37 @@ def run_test(workdir, test, limit, log):
                 except ProcessLookupError:
                     pass
             os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+            _, usage = wait_with_usage(proc, None)
             status = None
-    return status, log.read_text(errors="replace"), time.monotonic() - start
+    seconds = time.monotonic() - start
+    note_cpu(log, usage.ru_utime + usage.ru_stime, seconds)
+    return status, log.read_text(errors="replace"), seconds
+
+
+def wait_with_usage(proc, limit):
+    """Waits for proc like Popen.wait and also returns its rusage, children included.
+
+    The CPU time of a row is taken from its own process tree, because rows
+    run in threads of this one process.
+    """
+    deadline = None if limit is None else time.monotonic() + limit
+    delay = 0.01
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG if deadline else 0)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage
+        if time.monotonic() > deadline:
+            raise subprocess.TimeoutExpired(proc.args, limit)
+        time.sleep(delay)
+        delay = min(0.5, delay * 2)
+
+
+def note_cpu(log, cpu, wall):
+    line = json.dumps(dict(name=str(log.parent.relative_to(BUILD)), cpu=round(cpu, 2), wall=round(wall, 2)))
+    with table_lock:
+        with (BUILD / "cpu.jsonl").open("a") as handle:
+            handle.write(line + "\n")
 
 
 def evidence(workdir, output):

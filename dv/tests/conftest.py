@@ -8,6 +8,7 @@ import pathlib
 import resource
 import shlex
 import subprocess
+import time
 
 import pytest
 
@@ -28,8 +29,17 @@ BUILDS = {
     "lmax7": dict(BUTTERFLIES=4, LOGN_MAX=12, L_MAX=7, AXI_DATA_W=128),
 }
 
+# Builds that run one short case are compiled without optimization. At -Os the
+# C++ compile of tb_top takes about 300 CPU seconds against 60 at -O0, which
+# outweighs the slower simulation of a single case.
+UNOPTIMIZED = {"lmax3", "lmax5", "lmax6", "lmax7"}
+NO_OPTIMIZATION = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2"]
 VERILATOR += shlex.split(os.environ.get("SM_VERILATOR_FLAGS", ""))
+
+# unit benches by CPU time, longest first
+UNIT_ORDER = ["ntt", "mac", "bconv", "spad", "seq", "cmd", "dma"]
 
 
 def pytest_addoption(parser):
@@ -43,12 +53,72 @@ def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long simulation (N = 2^14 or eight q primes)")
 
 
+def children_cpu():
+    """User plus system seconds of every child process waited for so far."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def note_cpu(kind, name, cpu, wall):
+    """Appends one line to this process's CPU record under BUILD/cpu."""
+    folder = BUILD / "cpu"
+    folder.mkdir(parents=True, exist_ok=True)
+    record = dict(kind=kind, name=str(name), cpu=round(cpu, 2), wall=round(wall, 2))
+    with open(folder / f"{os.getpid()}.jsonl", "a") as handle:
+        handle.write(json.dumps(record) + "\n")
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_call(item):
+    cpu, wall = children_cpu(), time.monotonic()
+    yield
+    note_cpu("item", item.nodeid, children_cpu() - cpu, time.monotonic() - wall)
+
+
+def _case_weight(name):
+    """Rough simulation cost of a case: polynomial words over its commands."""
+    spec = json.loads((CASE_SPECS / f"{name}.json").read_text())
+    size = max((1 << s["logn"]) * (s["l"] + 1) * (s.get("dnum", 1) + 2) for s in spec["sets"])
+    commands = len(spec.get("commands", [])) or 1
+    if "circuit" in spec:
+        commands = 16 * spec["circuit"].get("depth", 1)
+    return size * commands
+
+
+def _weight(item):
+    """Sort key that puts model builds first and then the longest runs."""
+    name = item.originalname or item.name
+    params = getattr(item, "callspec", None)
+    params = params.params if params else {}
+    if name.startswith("test_build"):
+        return (0, 0)
+    if name == "test_unit":
+        return (1, UNIT_ORDER.index(params["unit"]) if params["unit"] in UNIT_ORDER else 99)
+    weight = 0
+    if "name" in params and (CASE_SPECS / f"{params['name']}.json").exists():
+        weight = _case_weight(params["name"])
+    elif name in ("test_slverr_column", "test_slverr_last_output_write"):
+        weight = _case_weight("mulrelin_l4_d3" if name == "test_slverr_column" else "mulrelin_l1")
+    if params.get("build", "default") not in ("default", "narrow"):
+        weight //= 2
+    if item.get_closest_marker("slow"):
+        weight *= 4
+    return (2, -weight)
+
+
+def pytest_collection_modifyitems(config, items):
+    # Long items go first, so that no long run starts when the other
+    # workers are about to finish. The order is the same on every worker.
+    items.sort(key=_weight)
+
+
 def _no_core_dumps():
     resource.setrlimit(resource.RLIMIT_CORE, (0, 0))
 
 
-def run_logged(command, log, timeout, cwd=ROOT):
+def run_logged(command, log, timeout, cwd=ROOT, kind=None):
     """Runs command with its output in log and returns (returncode, output)."""
+    cpu, wall = children_cpu(), time.monotonic()
     # each simulation writes its own coverage file next to its log
     if pathlib.Path(str(command[0])).name.startswith("V"):
         data = pathlib.Path(log).with_suffix(".cov.dat")
@@ -64,6 +134,11 @@ def run_logged(command, log, timeout, cwd=ROOT):
         except subprocess.TimeoutExpired:
             handle.write(f"\nkilled after {timeout} s\n")
             code = None
+    if kind is None:
+        kind = "sim" if pathlib.Path(str(command[0])).name.startswith("V") else "script"
+    name = pathlib.Path(log)
+    note_cpu(kind, name.relative_to(BUILD) if name.is_relative_to(BUILD) else name,
+             children_cpu() - cpu, time.monotonic() - wall)
     return code, pathlib.Path(log).read_text(errors="replace")
 
 
@@ -92,11 +167,12 @@ def _digest(paths, flags):
     return digest.hexdigest()
 
 
-def verilate(directory, top, file_lists, parameters, patterns):
+def verilate(directory, top, file_lists, parameters, patterns, optimize=True):
     """Builds top into directory once for a given set of sources and flags."""
     directory.mkdir(parents=True, exist_ok=True)
     flags = [f"-G{key}={value}" for key, value in parameters.items()]
-    command = VERILATOR + [arg for name in file_lists for arg in ("-f", name)]
+    command = VERILATOR + ([] if optimize else NO_OPTIMIZATION)
+    command += [arg for name in file_lists for arg in ("-f", name)]
     command += ["--top-module", top, "--Mdir", directory / "obj"] + flags
     stamp = directory / "stamp"
     binary = directory / "obj" / f"V{top}"
@@ -106,7 +182,8 @@ def verilate(directory, top, file_lists, parameters, patterns):
         fcntl.flock(lock, fcntl.LOCK_EX)
         if binary.exists() and stamp.exists() and stamp.read_text() == digest:
             return binary
-        code, output = run_logged(command, directory / "build.log", timeout=3 * 3600)
+        code, output = run_logged(command, directory / "build.log", timeout=3 * 3600,
+                                  kind="build")
         if code != 0:
             pytest.fail(f"build of {top} in {directory} failed:\n{output[-4000:]}")
         stamp.write_text(digest)
@@ -126,7 +203,8 @@ def bench():
                                         ["rtl/sm_top.f", "rtl/sm_chk.f", "dv/tb/tb.f"],
                                         BUILDS[build],
                                         ("rtl/**/*.v", "rtl/**/*.vh", "rtl/**/*.sv",
-                                         "dv/tb/*.sv", "dv/tb/*.svh"))
+                                         "dv/tb/*.sv", "dv/tb/*.svh"),
+                                        optimize=build not in UNOPTIMIZED)
         return _binaries[build]
 
     return get

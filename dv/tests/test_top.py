@@ -48,6 +48,20 @@ def decrypt(case_dir, log):
     assert code == 0, f"decryption check failed, see {log}"
 
 
+# Every model is built by an item of its own, and these items run first, so
+# that the workers build different models side by side instead of waiting on
+# one another's build.
+@pytest.mark.parametrize("build", ["default", "narrow", "small", "mid", "lmax3", "lmax5", "lmax6",
+                                   "lmax7"])
+def test_build(build, bench):
+    assert bench(build).is_file()
+
+
+@pytest.mark.parametrize("width", [256, 128])
+def test_build_selftest(width, selftest_bench):
+    assert selftest_bench(width).is_file()
+
+
 CASE_NAMES = sorted(path.stem for path in CASE_SPECS.glob("*.json"))
 
 # every case on the default build, the small ones on the narrower builds too
