@@ -23,6 +23,17 @@ COV_FLAGS := --coverage-line --coverage-user
 COV_ENV    = SM_BUILD=$(COV_BUILD) SM_VERILATOR_FLAGS="$(COV_FLAGS)"
 COV_REPORT = $(PYTHON) dv/cover/report.py --build $(COV_BUILD) --flags "$(COV_FLAGS)"
 
+# Verilator compiles through ccache when it is installed. The cache lives in
+# the build folder, so a fresh clone starts empty and profits only within its
+# own run (the runtime library and the unchanged files of every mutant).
+CCACHE := $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+export CCACHE_MAXSIZE ?= 10G
+endif
+
 vl_g    = $(foreach g,$(G_$(1)),-G$(g))
 slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
@@ -67,11 +78,11 @@ test:
 	@mkdir -p $(COV_BUILD)
 	@rm -f $(COV_BUILD)/suite.stamp
 	@find $(COV_BUILD) -name '*.cov.dat' -delete
-	$(COV_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) dv/tests; \
+	$(COV_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --maxschedchunk 1 dv/tests; \
 	  status=$$?; $(COV_REPORT) --stamp $$status; exit $$status
 else
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) dv/tests
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --maxschedchunk 1 dv/tests
 endif
 
 # reuses the data of a make test COVERAGE=1 run of the same sources, else runs it
