@@ -8,12 +8,20 @@ import sys
 import time
 from pathlib import Path
 
+import pytest
+
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "formal"
 JOBS = os.environ.get("JOBS", "4")
 
 
 BATCH = 24
+
+
+@pytest.fixture(scope="session", autouse=True)
+def fresh_cpu_record():
+    BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / "cpu.jsonl").unlink(missing_ok=True)
 
 
 def run_sby(name, sby, tasks, cwd=None):

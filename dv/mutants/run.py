@@ -500,6 +500,7 @@ def main():
         sys.exit(f"rows not committed as they stand: {' '.join(fresh)}")
 
     BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / "cpu.jsonl").unlink(missing_ok=True)
     copy_tree(SNAPSHOT, ROOT)
     cache = {"lock": threading.Lock(), "fingerprint": fingerprint()}
     if args.baseline:

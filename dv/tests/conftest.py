@@ -51,6 +51,10 @@ def pytest_addoption(parser):
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long simulation (N = 2^14 or eight q primes)")
+    # the CPU record starts afresh with each run, in the process that runs the workers
+    if not hasattr(config, "workerinput"):
+        for path in (BUILD / "cpu").glob("*.jsonl"):
+            path.unlink()
 
 
 def children_cpu():
