@@ -30,9 +30,10 @@ BUILDS = {
 }
 
 # Builds that run one short case are compiled without optimization. At -Os the
-# C++ compile of tb_top takes about 300 CPU seconds against 60 at -O0, which
-# outweighs the slower simulation of a single case.
-UNOPTIMIZED = {"lmax3", "lmax5", "lmax6", "lmax7"}
+# C++ compile of a 16-butterfly tb_top takes about 320 CPU seconds against 65
+# at -O0, and its one case then runs in 35 s instead of 5. With four
+# butterflies (lmax7) the case runs 95 s at -O0 and nothing is gained.
+UNOPTIMIZED = {"lmax3", "lmax5", "lmax6"}
 NO_OPTIMIZATION = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2"]
