@@ -56,10 +56,20 @@ Verification
   bounded ``slot_free`` and ``limb_free`` tasks of the read-before-write proof
   need 20 and 14 minutes of CPU time, and the whole target took 29 minutes
   with ``JOBS=4`` on a shared machine (9 minutes 32 seconds with ``JOBS=8``).
-- CI (``.ci/run``) passes in 50 minutes on 8 cores, above the aim of half an
-  hour. It has not been run on 2 cores, where it would take several times
-  longer and may not fit 120 minutes. The test suite alone took 25 minutes of
-  that run.
+- CI (``.ci/run``) passed in 50 minutes on 8 cores before the ccache and
+  build order changes, above the aim of half an hour. It has not been run to
+  the end on 2 cores. One run of ``.ci/run`` on a clean clone pinned to two
+  cores (``taskset -c 0,1``) passed lint, elab, ``make test COVERAGE=1`` (119
+  items) and ``coverage`` in 93 minutes, with a layout run sharing those
+  cores, and was stopped in ``formal`` when our time ran out. Its CPU records
+  (``python3 dv/tests/cpu_report.py``) give 129 CPU minutes for the test
+  suite. That is 27 for the eight tb_top builds, 24 for the unit benches and
+  75 for the simulations, of which the two e2e cases and their two chained
+  runs take 28. The reducer range proof took 12 CPU minutes in that run.
+  The mutants need about 30 CPU minutes, estimated from the
+  baselines and two rows with ccache, and ``formal`` needs at least 20
+  minutes because ``slot_free`` is a single task. On two free cores CI should
+  therefore take between 100 and 120 minutes, at the limit.
 - The command-ring proof is of safety only (no entry skipped, repeated or
   recorded out of order). That every pending entry is eventually recorded is
   shown in simulation, not proven.
