@@ -27,6 +27,9 @@ BUILDS = {
     "lmax5": dict(BUTTERFLIES=8, LOGN_MAX=12, L_MAX=5, AXI_DATA_W=128),
     "lmax6": dict(BUTTERFLIES=16, LOGN_MAX=13, L_MAX=6, AXI_DATA_W=256),
     "lmax7": dict(BUTTERFLIES=4, LOGN_MAX=12, L_MAX=7, AXI_DATA_W=128),
+    # four and eight butterflies at the largest N, for the acceptance tests
+    "b4": dict(BUTTERFLIES=4, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256),
+    "b8": dict(BUTTERFLIES=8, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256),
 }
 
 # Builds that run one short case are compiled without optimization. At -Os the

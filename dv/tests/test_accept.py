@@ -13,9 +13,6 @@ from test_top import check_output, seed_args
 OP_MUL = 1
 OP_MUL_RELIN = 2
 
-# shipped builds that no other top-level test simulates: four and eight butterflies at N up to 2^14
-BUILDS.setdefault("b4", dict(BUTTERFLIES=4, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256))
-BUILDS.setdefault("b8", dict(BUTTERFLIES=8, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256))
 
 
 def memory_profile(seed):

@@ -52,7 +52,7 @@ def decrypt(case_dir, log):
 # that the workers build different models side by side instead of waiting on
 # one another's build.
 @pytest.mark.parametrize("build", ["default", "narrow", "small", "mid", "lmax3", "lmax5", "lmax6",
-                                   "lmax7"])
+                                   "lmax7", "b4", "b8"])
 def test_build(build, bench):
     assert bench(build).is_file()
 
