@@ -42,8 +42,9 @@ echo "layout of $top to $target in $build"
 
 logs="$build/logs/asap7/$name/base"
 reports="$build/reports/asap7/$name/base"
+results="$build/results/asap7/$name/base"
 echo "$target reached: $(wall_time "$build/$target.time") wall, $(peak_memory "$build/$target.time") peak"
-grep -H "Elapsed time" "$logs"/*.log > "$build/stage_times.txt" || true
+grep -H "Elapsed time" "$logs"/*.log > "$build/stage_times.txt" 2> /dev/null || true
 if [ "$target" = finish ]; then
-  python3 "$root/syn/pnr/check.py" "$logs" "$reports" | tee "$build/check.txt"
+  python3 "$root/syn/pnr/check.py" "$logs" "$reports" "$results" | tee "$build/check.txt"
 fi

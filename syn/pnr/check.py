@@ -6,6 +6,11 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+COUNTS = ("instances", "cells", "area_um2", "unrouted_nets", "data_inputs", "outputs",
+          "inputs_without_delay", "outputs_without_delay", "unclocked_registers",
+          "unconstrained_endpoints", "combinational_loops")
+# STA gives an infinite slack to a corner without a timed path
+NO_PATH_SLACK = 1e6
 
 
 class ReportError(Exception):
@@ -33,16 +38,18 @@ def parse_signoff(path):
                 corners[words[1]] = [float(value) for value in words[3::2]]
             except ValueError:
                 raise ReportError(f"{path.name}: cannot parse '{line}'") from None
-        elif len(words) == 2 and re.fullmatch(r"-?[0-9.]+", words[1]):
+        elif len(words) == 2 and re.fullmatch(r"-?[0-9]+(\.[0-9]+)?", words[1]):
             figures[words[0]] = float(words[1])
         else:
             raise ReportError(f"{path.name}: cannot parse '{line}'")
-    for key in ("instances", "cells", "area_um2", "unrouted_nets"):
+    for key in COUNTS:
         if key not in figures:
             raise ReportError(f"{path.name}: no {key} line")
     for corner in CORNERS:
         if corner not in corners:
             raise ReportError(f"{path.name}: no line for corner {corner}")
+        if any(abs(value) >= NO_PATH_SLACK for value in corners[corner]):
+            raise ReportError(f"{path.name}: no timed path at corner {corner}")
     return figures, corners
 
 
@@ -58,24 +65,75 @@ def route_violations(log_path, drc_path):
     return count
 
 
-def finish_sections(path):
-    """The ORFS final report must hold its slack sections."""
+def finish_worst_slack(path):
+    """Worst setup and hold slack over all corners from the ORFS final report."""
     text = read(path)
-    for section in ("finish report_tns", "finish report_wns", "finish report_worst_slack",
-                    "finish report_checks -path_delay min", "finish report_checks -path_delay max"):
-        if section not in text:
-            raise ReportError(f"{path.name}: no section '{section}'")
+    sections = {}
+    for part in text.split("=" * 74):
+        lines = part.strip().splitlines()
+        if lines:
+            sections[lines[0].strip()] = "\n".join(lines[1:])
+    for name in ("finish report_tns", "finish report_wns", "finish report_worst_slack",
+                 "finish report_checks -path_delay min", "finish report_checks -path_delay max"):
+        if name not in sections:
+            raise ReportError(f"{path.name}: no section '{name}'")
+    worst = {}
+    for min_max in ("max", "min"):
+        slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)",
+                          sections[f"finish report_checks -path_delay {min_max}"], re.MULTILINE)
+        if not slack:
+            raise ReportError(f"{path.name}: no slack in the -path_delay {min_max} path")
+        worst[min_max] = float(slack.group(1))
+    summary = re.fullmatch(r"worst slack max (-?[0-9.]+)",
+                           sections["finish report_worst_slack"].split("-" * 74)[-1].strip())
+    if not summary:
+        raise ReportError(f"{path.name}: cannot parse the report_worst_slack section")
+    if abs(float(summary.group(1)) - worst["max"]) > 0.01:
+        raise ReportError(f"{path.name}: worst slack {summary.group(1)} differs from the worst "
+                          f"path slack {worst['max']:.2f}")
+    return worst
+
+
+def port_delays(path):
+    """Ports named by set_input_delay and set_output_delay, per command and min or max."""
+    ports = {(command, bound): set() for command in ("set_input_delay", "set_output_delay")
+             for bound in ("min", "max")}
+    text = read(path).replace("\\\n", " ")
+    for line in text.splitlines():
+        words = line.split()
+        if not words or words[0] not in ("set_input_delay", "set_output_delay"):
+            continue
+        lists = re.findall(r"\[get_ports \{([^}]*)\}\]|\[get_ports ([^\s\]{}]+)\]", line)
+        if len(lists) != 1:
+            raise ReportError(f"{path.name}: cannot parse '{line[:120]}'")
+        names = " ".join(lists[0]).split()
+        bounds = [bound for bound in ("min", "max") if f"-{bound}" in words] or ["min", "max"]
+        for bound in bounds:
+            ports[(words[0], bound)].update(names)
+    return ports
+
+
+def check_port_delays(ports, figures, sdc_name):
+    """Every data input and every output has its own min and max delay."""
+    failures = []
+    for command, key in (("set_input_delay", "data_inputs"), ("set_output_delay", "outputs")):
+        low = ports[(command, "min")]
+        high = ports[(command, "max")]
+        if low != high or len(high) != figures[key]:
+            failures.append(f"{sdc_name}: {command} -min on {len(low)} and -max on "
+                            f"{len(high)} ports, {figures[key]:.0f} {key.replace('_', ' ')}")
+    return failures
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: check.py LOG_DIR REPORT_DIR")
-    logs = Path(sys.argv[1])
-    reports = Path(sys.argv[2])
+    if len(sys.argv) != 4:
+        sys.exit("usage: check.py LOG_DIR REPORT_DIR RESULT_DIR")
+    logs, reports, results = (Path(arg) for arg in sys.argv[1:])
     try:
-        finish_sections(reports / "6_finish.rpt")
+        worst = finish_worst_slack(reports / "6_finish.rpt")
         figures, corners = parse_signoff(reports / "6_signoff.rpt")
         violations = route_violations(logs / "5_2_route.log", reports / "5_route_drc.rpt")
+        ports = port_delays(results / "6_final.sdc")
     except ReportError as error:
         print(f"FAIL {error}")
         return 1
@@ -85,22 +143,34 @@ def main():
     print(f"area            {figures['area_um2']:.1f} um2")
     print(f"router DRC      {violations}")
     print(f"unrouted nets   {figures['unrouted_nets']:.0f}")
+    print(f"ports           {figures['data_inputs']:.0f} data inputs, {figures['outputs']:.0f} "
+          "outputs")
     print("corner  setup WS   setup TNS   hold WS    hold TNS  (ps)")
     for corner in CORNERS:
         setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
         print(f"{corner:6} {setup_ws:9.1f} {setup_tns:11.1f} {hold_ws:9.1f} {hold_tns:11.1f}")
 
-    failures = []
+    failures = check_port_delays(ports, figures, "6_final.sdc")
     if violations:
         failures.append(f"{violations} router DRC violations")
-    if figures["unrouted_nets"]:
-        failures.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
+    for key in COUNTS[3:]:
+        if key not in ("data_inputs", "outputs") and figures[key]:
+            failures.append(f"{figures[key]:.0f} {key.replace('_', ' ')}")
     for corner in CORNERS:
         setup_ws, _, hold_ws, _ = corners[corner]
         if setup_ws < 0:
             failures.append(f"negative setup slack at {corner}")
         if hold_ws < 0:
             failures.append(f"negative hold slack at {corner}")
+
+    # The per-corner figures come from our own script, so they must agree with
+    # the worst slack that ORFS reports over all corners.
+    for min_max, index in (("max", 0), ("min", 2)):
+        ours = min(corners[corner][index] for corner in CORNERS)
+        if abs(ours - worst[min_max]) > 0.1:
+            failures.append(f"worst {min_max} slack {ours:.1f} over the corners, "
+                            f"6_finish.rpt gives {worst[min_max]:.2f}")
+
     for failure in failures:
         print(f"FAIL {failure}")
     if not failures:

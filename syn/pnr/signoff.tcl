@@ -30,6 +30,31 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $out "unrouted_nets $unrouted"
 
+# ports and timing checks
+# The arguments of sta::check_timing_cmd are flags in a fixed order, the same
+# as the options of check_setup. A problem is a message followed by the
+# objects it names.
+proc timing_problems { check } {
+  set checks {no_input_delay no_output_delay multiple_clock no_clock
+    unconstrained_endpoints loops generated_clocks}
+  set flags {}
+  foreach name $checks {
+    lappend flags [expr { $name eq $check }]
+  }
+  set count 0
+  foreach problem [sta::check_timing_cmd {*}$flags] {
+    incr count [expr { max(1, [llength $problem] - 1) }]
+  }
+  return $count
+}
+puts $out "data_inputs [llength [all_inputs -no_clocks]]"
+puts $out "outputs [llength [all_outputs]]"
+puts $out "inputs_without_delay [timing_problems no_input_delay]"
+puts $out "outputs_without_delay [timing_problems no_output_delay]"
+puts $out "unclocked_registers [timing_problems no_clock]"
+puts $out "unconstrained_endpoints [timing_problems unconstrained_endpoints]"
+puts $out "combinational_loops [timing_problems loops]"
+
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   set figures {}
