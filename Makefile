@@ -99,7 +99,7 @@ synth:
 
 # The reduced build is laid out one unit at a time from the same
 # configuration and SDC (README). Every unit runs, and any failure fails the
-# target.
+# target. sm_scale is laid out inside sm_bconv, which instantiates it.
 PNR_UNITS ?= sm_cmd sm_dma sm_spad sm_seq sm_ntt sm_mac sm_bconv
 
 pnr:
