@@ -31,14 +31,21 @@ Targets not yet measured
   syntheses of sm_spad, sm_ntt, sm_bconv and sm_scale did not finish: the
   hierarchical flow maps every ``sm_modmul`` instance with ABC on its own,
   about three minutes each with the speed script.
-- ``make pnr`` has not completed on any unit. sm_seq (``syn/run_pnr.sh -t
-  sm_seq``) was placed at 41 % utilization, its clock tree built with no setup
-  or hold violation, and global routing finished with a worst setup slack of
-  +649 ps and a worst hold slack of +42 ps over both corners (estimated
-  parasitics), but detailed routing was stopped. The other units of the layout
-  build were not started, and the cell count of the whole layout build was not
-  measured. ``syn/pnr/signoff.tcl`` and ``syn/pnr/check.py`` have not yet read
-  a routed unit.
+- ``make pnr`` has not passed on any unit. sm_seq (``syn/run_pnr.sh -t
+  sm_seq``) was placed, its clock tree built and its global routing done with
+  no setup or hold repair (worst setup slack +678 ps and worst hold slack
+  +39 ps over both corners, estimated parasitics), but detailed routing had
+  not finished when this entry was written. So ``syn/pnr/check.py`` has not
+  yet read a routed unit. ``syn/pnr/signoff.tcl`` has run on the placed sm_seq
+  database outside the flow.
+- The other units of the layout build are too large for one layout run here.
+  sm_dma and sm_cmd have about 66,000 and 68,000 cells, and sm_ntt, sm_spad,
+  sm_bconv and sm_mac 290,000 to 410,000 each, while the detailed router of
+  sm_seq already needed 8.2 GiB for its 28,000 cells. The build parameters are at
+  their smallest values, so these units need a finer split (for example
+  sm_bconv's 111,000-cell output FIFO in flops, or sm_mac's lanes) before
+  ``make pnr`` can pass. sm_dma was synthesized for layout (63,342 cells) and
+  not placed, and the others were not started.
 - ``make gls`` has not been run on a netlist of the whole layout build,
   because its synthesis did not finish. It passes with the sm_seq netlist in
   place of its RTL (README).
