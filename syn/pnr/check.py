@@ -6,9 +6,10 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-COUNTS = ("instances", "cells", "area_um2", "unrouted_nets", "data_inputs", "outputs",
-          "inputs_without_delay", "outputs_without_delay", "unclocked_registers",
-          "unconstrained_endpoints", "combinational_loops")
+# counts of 6_signoff.rpt that must be zero
+ZERO_COUNTS = ("unrouted_nets", "inputs_without_delay", "outputs_without_delay",
+               "unclocked_registers", "unconstrained_endpoints", "combinational_loops")
+COUNTS = ("instances", "cells", "area_um2", "data_inputs", "outputs") + ZERO_COUNTS
 # STA gives an infinite slack to a corner without a timed path
 NO_PATH_SLACK = 1e6
 
@@ -153,8 +154,8 @@ def main():
     failures = check_port_delays(ports, figures, "6_final.sdc")
     if violations:
         failures.append(f"{violations} router DRC violations")
-    for key in COUNTS[3:]:
-        if key not in ("data_inputs", "outputs") and figures[key]:
+    for key in ZERO_COUNTS:
+        if figures[key]:
             failures.append(f"{figures[key]:.0f} {key.replace('_', ' ')}")
     for corner in CORNERS:
         setup_ws, _, hold_ws, _ = corners[corner]
