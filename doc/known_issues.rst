@@ -35,16 +35,19 @@ Targets not yet measured
   sm_seq``) was placed, its clock tree built and its global routing done with
   no setup or hold repair (worst setup slack +678 ps and worst hold slack
   +39 ps over both corners, estimated parasitics), but detailed routing had
-  not finished when this entry was written. So ``syn/pnr/check.py`` has not
-  yet read a routed unit. ``syn/pnr/signoff.tcl`` has run on the placed sm_seq
-  database outside the flow.
+  not finished when this entry was written (654 violations left after its
+  second iteration). So ``syn/pnr/check.py`` has not
+  yet read a routed unit. ``syn/pnr/signoff.tcl`` has run outside the flow on
+  the sm_seq database after global routing with placement parasitics, where
+  its worst slacks (+691.7 ps setup at WC, +35.8 ps hold at BC) match the ORFS
+  report after the clock tree.
 - The other units of the layout build are too large for one layout run here.
   sm_dma and sm_cmd have about 66,000 and 68,000 cells, and sm_ntt, sm_spad,
   sm_bconv and sm_mac 290,000 to 410,000 each, while the detailed router of
-  sm_seq already needed 8.2 GiB for its 28,000 cells. The build parameters are at
-  their smallest values, so these units need a finer split (for example
-  sm_bconv's 111,000-cell output FIFO in flops, or sm_mac's lanes) before
-  ``make pnr`` can pass. sm_dma was synthesized for layout (63,342 cells) and
+  sm_seq already needed 8.9 GiB for its 28,000 cells. ``BUTTERFLIES``,
+  ``LOGN_MAX`` and ``L_MAX`` are at their smallest tested values, so these
+  units need a finer split (for example sm_bconv's 111,000-cell output FIFO
+  in flops, or sm_mac's lanes) before ``make pnr`` can pass. sm_dma was synthesized for layout (63,342 cells) and
   not placed, and the others were not started.
 - ``make gls`` has not been run on a netlist of the whole layout build,
   because its synthesis did not finish. It passes with the sm_seq netlist in
