@@ -31,20 +31,13 @@ Targets not yet measured
   syntheses of sm_spad, sm_ntt, sm_bconv and sm_scale did not finish: the
   hierarchical flow maps every ``sm_modmul`` instance with ABC on its own,
   about three minutes each with the speed script.
-- ``make pnr`` has not passed on any unit. sm_seq (``syn/run_pnr.sh -t
-  sm_seq``) was placed, its clock tree built and its global routing done with
-  no setup or hold repair (worst setup slack +678 ps and worst hold slack
-  +39 ps over both corners, estimated parasitics), but detailed routing had
-  not finished when this entry was written (654 violations left after its
-  second iteration). So ``syn/pnr/check.py`` has not
-  yet read a routed unit. ``syn/pnr/signoff.tcl`` has run outside the flow on
-  the sm_seq database after global routing with placement parasitics, where
-  its worst slacks (+691.7 ps setup at WC, +35.8 ps hold at BC) match the ORFS
-  report after the clock tree.
+- ``make pnr`` passes on sm_seq only (``syn/run_pnr.sh -t sm_seq``, routed
+  with no DRC violation and positive setup and hold slack at WC and BC, see
+  the README). The other units were not routed.
 - The other units of the layout build are too large for one layout run here.
   sm_dma and sm_cmd have about 66,000 and 68,000 cells, and sm_ntt, sm_spad,
   sm_bconv and sm_mac 290,000 to 410,000 each, while the detailed router of
-  sm_seq already needed 8.9 GiB for its 28,000 cells. ``BUTTERFLIES``,
+  sm_seq already needed 9.2 GiB for its 28,000 cells. ``BUTTERFLIES``,
   ``LOGN_MAX`` and ``L_MAX`` are at their smallest tested values, so these
   units need a finer split (for example sm_bconv's 111,000-cell output FIFO
   in flops, or sm_mac's lanes) before ``make pnr`` can pass. sm_dma was synthesized for layout (63,342 cells) and
