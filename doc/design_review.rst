@@ -88,7 +88,9 @@ design, and the test or run that covers it.
      - serious
      - The RAM wrapper maps banks and the constant RAM to macros and the
        hierarchy is kept. sm_bconv scales with L_MAX and BUTTERFLIES.
-     - ``make synth``. Not yet run on the whole design.
+     - ``make synth``: 147,376 flops and 132 RAM macros in 4,057,676 cells,
+       no failing path at 360 MHz before placement. The reduced layout build
+       (4 butterflies, L_MAX = 2) has 1,509,653 cells.
    * - 10
      - SCALE needs 8 x 10 q to B and 10 x 8 B to q constants in one pass,
        18 rows against 16 x 17.

@@ -15,31 +15,32 @@ Design
   61 % of its ideal rate for this reason (sm_bconv unit bench,
   ``make test``).
 
-Targets not yet measured
-------------------------
+Missed targets
+--------------
 
-- ``make synth`` of the whole default build has not completed. Two runs of
-  ``syn/run_synth.sh -n full -a -p 10`` were stopped while Yosys was still
-  optimizing the design, because they could not finish within the working
-  time and competed for memory with the test runs. Unit syntheses of sm_cmd,
-  sm_dma and sm_seq close at 360 MHz before placement (README). The unit
-  syntheses of sm_spad, sm_ntt, sm_bconv and sm_scale did not finish: the
-  hierarchical flow maps every ``sm_modmul`` instance with ABC on its own,
-  about three minutes each with the speed script.
-- ``make pnr`` passes on sm_seq only (``syn/run_pnr.sh -t sm_seq``, routed
-  with no DRC violation and positive setup and hold slack at WC and BC, see
-  the README). The other units were not routed.
-- The other units of the layout build are too large for one layout run here.
-  sm_dma and sm_cmd have about 66,000 and 68,000 cells, and sm_ntt, sm_spad,
-  sm_bconv and sm_mac 290,000 to 410,000 each, while the detailed router of
-  sm_seq already needed 9.2 GiB for its 28,000 cells. ``BUTTERFLIES``,
-  ``LOGN_MAX`` and ``L_MAX`` are at their smallest tested values, so these
-  units need a finer split (for example sm_bconv's 111,000-cell output FIFO
-  in flops, or sm_mac's lanes) before ``make pnr`` can pass. sm_dma was synthesized for layout (63,342 cells) and
-  not placed, and the others were not started.
-- ``make gls`` has not been run on a netlist of the whole layout build,
-  because its synthesis did not finish. It passes with the sm_seq netlist in
-  place of its RTL (README).
+- ``make pnr`` does not pass on the whole layout build. It was tried twice.
+  The first run of sm_seq was stopped in detailed routing. The second routed
+  sm_seq with no DRC violation, no unrouted net and positive setup and hold
+  slack at WC and BC (README), which is the best result so far. The other units
+  of the layout build are too large for one layout run here. sm_dma and sm_cmd
+  have about 66,000 and 68,000 cells, and sm_ntt, sm_spad, sm_bconv and sm_mac
+  290,000 to 410,000 each, while the detailed router of sm_seq already needed
+  9.2 GiB for its 28,000 cells. ``BUTTERFLIES``, ``LOGN_MAX`` and ``L_MAX``
+  are at their smallest tested values, so these units need a finer split (for
+  example sm_bconv's 111,000-cell output FIFO in flops, or sm_mac's lanes)
+  before ``make pnr`` can pass. sm_dma was synthesized for layout (63,342
+  cells) and not placed, and the others were not started.
+- ``make gls`` has not passed on the netlist of the whole layout build
+  (1,509,653 cells). Icarus was killed for lack of memory at 10.4 GB while it
+  compiled that netlist, on a machine shared with a layout and a synthesis.
+  With the synthesized sm_cmd, sm_dma and sm_seq of the layout build in place
+  of their RTL (``GLS_UNITS="sm_cmd sm_dma sm_seq" make gls``), which between
+  them drive every control output, the reset check from X passes, but the
+  model case did not run: Verilator's C++ compile of those netlists with the
+  top-level bench was still running after an hour. With the sm_seq netlist
+  alone, both the reset check and ``mulrelin_l1`` pass (README). This was the
+  second attempt. The first could not start, because the synthesis of the
+  layout build had not finished.
 
 Verification
 ------------
@@ -67,7 +68,12 @@ Verification
   The mutants need about 30 CPU minutes, estimated from the
   baselines and two rows with ccache, and ``formal`` needs at least 20
   minutes because ``slot_free`` is a single task. On two free cores CI should
-  therefore take between 100 and 120 minutes, at the limit.
+  therefore have taken between 100 and 120 minutes, at the limit. Since then
+  the acceptance tests (``dv/tests/test_accept.py``, about 59 CPU minutes of
+  simulation and two more tb_top builds), the MAC fold proof and the sampled
+  reducer value proof (about 11 CPU minutes together) joined CI, so on two
+  cores it would now take about 140 to 160 minutes and miss the 120-minute
+  limit. On eight cores it fits.
 - The command-ring proof is of safety only (no entry skipped, repeated or
   recorded out of order). That every pending entry is eventually recorded is
   shown in simulation, not proven.
