@@ -36,11 +36,17 @@ Missed targets
   With the synthesized sm_cmd, sm_dma and sm_seq of the layout build in place
   of their RTL (``GLS_UNITS="sm_cmd sm_dma sm_seq" make gls``), which between
   them drive every control output, the reset check from X passes, but the
-  model case did not run: Verilator's C++ compile of those netlists with the
-  top-level bench was still running after an hour. With the sm_seq netlist
-  alone, both the reset check and ``mulrelin_l1`` pass (README). This was the
-  second attempt. The first could not start, because the synthesis of the
-  layout build had not finished.
+  model case ``mulrelin_l1`` fails. The bench's ``a_wlast_beat`` assertion
+  (``dv/tb/sm_tb_chk.sv``) fires at 19,935 ns, about cycle 1,993, so WLAST of
+  the synthesized sm_dma does not fall on the last beat of the first write
+  burst that the bench checks. The RTL passes the same case and every other
+  test. The cause is not yet known. It may be a difference between the
+  simulated and the synthesized sm_dma write channel, which would corrupt
+  write bursts in silicon, or an effect of simulating the netlist, and it must
+  be found before tape-out. With the sm_seq netlist alone, both the reset
+  check and ``mulrelin_l1`` pass (README). This was the second attempt. The
+  first could not start, because the synthesis of the layout build had not
+  finished.
 
 Verification
 ------------
