@@ -60,9 +60,11 @@ Verification
 - ``make formal`` does not meet its aim of about 10 minutes on four cores. The
   bounded ``slot_free`` and ``limb_free`` tasks of the read-before-write proof
   need 20 and 14 minutes of CPU time, and the whole target took 29 minutes
-  with ``JOBS=4`` on a shared machine (9 minutes 32 seconds with ``JOBS=8``).
-- CI (``.ci/run``) passed in 50 minutes on 8 cores before the ccache and
-  build order changes, above the aim of half an hour. It has not been run to
+  with ``JOBS=4`` on a shared machine. With the MAC fold and sampled reducer
+  value proofs added, it took 15 minutes 27 seconds with ``JOBS=8`` in the
+  last CI run.
+- CI (``.ci/run``) passed in 63 minutes on 8 cores in its last run, shared
+  with a gate-level build, above the aim of half an hour. It has not been run to
   the end on 2 cores. One run of ``.ci/run`` on a clean clone pinned to two
   cores (``taskset -c 0,1``) passed lint, elab, ``make test COVERAGE=1`` (119
   items) and ``coverage`` in 93 minutes, with a layout run sharing those
