@@ -59,6 +59,23 @@ prepare_sources() {
   export NUM_CORES=${NUM_CORES:-4}
 }
 
+# RTL file that defines a module
+module_file() {
+  grep -l "^module $1\\b" "$root"/rtl/*/*.v | head -1
+}
+
+# -G options for the entries of params (NAME=VALUE) that a module declares
+module_params() {
+  local file param
+  file=$(module_file "$1")
+  for param in "${params[@]}"; do
+    if grep -q "parameter  *${param%%=*}\\b" "$file"; then
+      echo "-G"
+      echo "$param"
+    fi
+  done
+}
+
 peak_memory() {
   awk -F': ' '/Maximum resident/ {printf "%.1f GiB", $2 / 1048576}' "$1"
 }

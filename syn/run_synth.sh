@@ -70,18 +70,6 @@ done
 orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   WORK_HOME="$build" FLOW_VARIANT=base)
 
-# the build parameters that a module declares
-module_params() {
-  local file param
-  file=$(grep -l "^module $1\\b" "$root"/rtl/*/*.v | head -1)
-  for param in "${params[@]}"; do
-    if grep -q "parameter  *${param%%=*}\\b" "$file"; then
-      echo "-G"
-      echo "$param"
-    fi
-  done
-}
-
 # netlist of a run folder, empty if it has none
 netlist_of() {
   ls "$1"/results/asap7/*/base/1_2_yosys.v 2>/dev/null || true
@@ -90,8 +78,8 @@ netlist_of() {
 if [ "$bottom_up" -eq 1 ]; then
   # Every unit gets the whole parameter list of the top, overrides applied,
   # so that its netlist matches the instance whatever the unit's defaults.
-  top_file=$(grep -l "^module $top\b" "$root"/rtl/*/*.v | head -1)
-  mapfile -t defaults < <(sed -n 's/^ *parameter \([A-Z_]*\) = \([0-9]*\),\?$/\1=\2/p' "$top_file")
+  mapfile -t defaults < <(sed -n 's/^ *parameter \([A-Z_]*\) = \([0-9]*\),\?$/\1=\2/p' \
+    "$(module_file "$top")")
   for param in "${params[@]}"; do
     defaults=("${defaults[@]/#${param%%=*}=*/$param}")
   done

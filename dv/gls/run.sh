@@ -44,10 +44,7 @@ else
     if [ ! -f "$netlist" ]; then
       netlist="$root/build/syn/gls_units/$unit/results/asap7/$unit/base/1_2_yosys.v"
       if [ ! -f "$netlist" ]; then
-        synth_args=()
-        for param in "${params[@]}"; do
-          grep -q "parameter  *${param%%=*}\b" "$root/rtl/${unit#sm_}/$unit.v" && synth_args+=(-G "$param")
-        done
+        mapfile -t synth_args < <(module_params "$unit")
         "$root/syn/run_synth.sh" -N -t "$unit" -n "gls_units/$unit" -a "${synth_args[@]}" ||
           { echo "GLS FAIL: synthesis of $unit"; exit 1; }
       fi
