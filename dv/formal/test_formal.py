@@ -51,39 +51,35 @@ def run_sby(name, sby, tasks, cwd=None):
     assert not failed, f"{name}: not proven: {failed}"
 
 
-def test_modred_range():
-    """Barrett reducer output below p for every 12-bit prime and every input."""
-    work = BUILD / "modred"
+def prime_tasks(proof):
+    """Writes a per-prime proof's sby file with its generator, and returns it and its tasks."""
+    work = BUILD / proof
     work.mkdir(parents=True, exist_ok=True)
-    sby = work / "modred.sby"
+    sby = work / f"{proof}.sby"
     gen = subprocess.run(
-        [sys.executable, str(ROOT / "dv/formal/modred/gen_sby.py"), str(sby),
-         str(ROOT / "rtl"), str(ROOT / "dv/formal/modred")],
+        [sys.executable, str(ROOT / f"dv/formal/{proof}/gen_sby.py"), str(sby),
+         str(ROOT / "rtl"), str(ROOT / f"dv/formal/{proof}")],
         capture_output=True, text=True, check=True,
     )
     tasks = gen.stdout.split()
     assert len(tasks) > 200, "too few primes in the task list"
+    return sby, tasks
+
+
+def test_modred_range():
+    """Barrett reducer output below p for every 12-bit prime and every input."""
+    sby, tasks = prime_tasks("modred")
     run_sby("modred", sby, tasks)
 
 
 def test_modred_value():
     """Barrett reducer output equals x mod p for every 12-bit prime: quotient error at most two."""
-    work = BUILD / "modred_value"
-    work.mkdir(parents=True, exist_ok=True)
-    sby = work / "modred_value.sby"
-    gen = subprocess.run(
-        [sys.executable, str(ROOT / "dv/formal/modred_value/gen_sby.py"), str(sby),
-         str(ROOT / "rtl"), str(ROOT / "dv/formal/modred_value")],
-        capture_output=True, text=True, check=True,
-    )
-    tasks = gen.stdout.split()
-    assert len(tasks) > 200, "too few primes in the task list"
+    sby, tasks = prime_tasks("modred_value")
     # Every prime takes about 77 CPU minutes in all, so CI proves every eighth
     # one and the two ends of the range; make formal-all proves them all.
     if os.environ.get("SM_FORMAL_ALL") != "1":
         tasks = tasks[::8] + ([tasks[-1]] if (len(tasks) - 1) % 8 else [])
     run_sby("modred_value", sby, tasks)
-
 
 
 def task_options(sby, task):
