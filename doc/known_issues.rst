@@ -109,15 +109,10 @@ Verification
   group (four butterflies). The eight- and sixteen-butterfly schedules and the
   operands of the Karatsuba product are not covered by that proof, and the
   bound of a closed sum is not yet asserted as concurrent SVA in simulation.
-- Mutant ``m32`` (sm_bconv_ctl) is waived as equivalent with the reason given
-  in its row of ``dv/mutants/mutants.tsv``, and no proof of it passes yet.
-  With the eqy configuration changed by hand (not committed) to read a design
-  without black boxes and to optimize it before its reset simulation, eqy
-  proves every partition except
-  the one of ``state_reg``, where the register pipe of constant reads becomes
-  a free input. A SymbiYosys miter of the two modules passes its base case to
-  6 cycles from reset, but its induction fails at depth 3 on unreachable
-  states and did not finish at depth 6 within 8 minutes.
+- Mutant ``m32`` (sm_bconv_ctl) survives its bench. The ``bconv_equiv``
+  proof of ``make formal`` (task ``m32``) shows that it is equivalent, but
+  ``make mutants`` still counts it as a waived survivor, because the runner
+  takes equivalence only from its own eqy proofs.
 - The acceptance tests (``dv/tests/test_accept.py``) leave these rules of
   ``interface.rst`` untested at the top level: a reset while the ring is
   halted or fatal, an AXI4-Lite read and write of one register in the same

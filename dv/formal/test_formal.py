@@ -155,6 +155,38 @@ def test_cmd_ring():
     run_proof("cmd_ring", ["prove", "resume", "fatal", "wrap", "fetch_err"])
 
 
+def write_mutant(mutant, module, path):
+    """Writes the row's fault into a copy of its file, with the module renamed to MODULE_mutant."""
+    table = (ROOT / "dv/mutants/mutants.tsv").read_text().splitlines()
+    columns = table[0].split("\t")
+    row = next(dict(zip(columns, line.split("\t"))) for line in table[1:]
+               if line.split("\t")[0] == mutant)
+    lines = (ROOT / row["file"]).read_text().split("\n")
+    found = [i for i, line in enumerate(lines) if line.strip() == row["old"].strip()]
+    assert found, f"{mutant}: its old text is no longer in {row['file']}"
+    # the drawn line if it still holds the text, else the only line that does
+    at = int(row["line"]) - 1
+    if at not in found:
+        assert len(found) == 1, f"{mutant}: its old text is on {len(found)} lines of {row['file']}"
+        at = found[0]
+    lines[at] = re.match(r"\s*", lines[at]).group() + row["new"].strip()
+    text, renamed = re.subn(rf"^module {module}\b", f"module {module}_mutant", "\n".join(lines),
+                            count=1, flags=re.M)
+    assert renamed == 1, f"{mutant}: no module {module} in {row['file']}"
+    path.write_text(text)
+
+
+def test_bconv_equiv():
+    """Mutant m32 of sm_bconv_ctl has the outputs of the unit from every common power-up state,
+    unbounded."""
+    work = BUILD / "bconv_equiv"
+    work.mkdir(parents=True, exist_ok=True)
+    write_mutant("m32", "sm_bconv_ctl", work / "sm_bconv_ctl_mutant.v")
+    # the sby file reads the copy from the work folder, and the sources by
+    # paths that hold from there as well as from its own folder
+    run_sby("bconv_equiv", ROOT / "dv/formal/bconv_equiv/bconv_equiv.sby", ["m32"], cwd=work)
+
+
 def test_mac_fold():
     """No lazy sum that sm_mac closes reaches the fold arm of sm_mac_red, unbounded, with its covers,
     and sm_mac_core issues its beats in the schedule that proof assumes."""
