@@ -54,8 +54,8 @@ Verification
 - The read-before-write proof has an unbounded part on the scoreboard and the
   ready bits at a reduced size, and a bounded part on the whole of sm_seq to
   40 cycles from reset. That is half of the smallest command (80 cycles for
-  MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about two
-  minutes on the 40th cycle and each further cycle costs about a quarter more.
+  MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about a
+  minute on the 40th cycle and each further cycle costs about a third more.
   The rest of every program is checked in simulation by ``sm_seq_order_chk``.
 - ``make formal`` does not meet its aim of about 10 minutes on four cores. The
   bounded ``slot_free`` and ``limb_free`` tasks of the read-before-write proof

@@ -138,9 +138,9 @@ def test_ntt_banks():
 def test_seq_order():
     """No pass issued before the earlier passes it depends on have completed: the scoreboard
     and ready bits unbounded at a reduced size, the whole of sm_seq bounded."""
-    bounded = ["slot_mul", "limb_mul", "slot_free", "limb_free"]
+    bounded = ["slot", "limb"]
     # the two long bounded tasks go first, so that neither starts last
-    run_proof("seq_order", ["slot_free", "limb_free", "slot_mul", "limb_mul", "sb", "sb_cover"])
+    run_proof("seq_order", ["slot", "limb", "sb", "sb_cover"])
     sby = ROOT / "dv/formal/seq_order/seq_order.sby"
     lines = ["seq_order_sb: unbounded, k-induction"]
     for task in bounded:

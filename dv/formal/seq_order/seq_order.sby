@@ -1,10 +1,8 @@
 [tasks]
 sb
 sb_cover
-slot_mul bmc_tasks
-limb_mul bmc_tasks
-slot_free bmc_tasks
-limb_free bmc_tasks
+slot bmc_tasks
+limb bmc_tasks
 
 [options]
 sb: mode prove
@@ -25,11 +23,16 @@ sb_cover: read_slang --top sm_seq_sb_prop sm_seq_sb.v sm_seq_ready.v sm_seq_sb_p
 sb: prep -top sm_seq_sb_prop
 sb_cover: prep -top sm_seq_sb_prop
 bmc_tasks: read_slang -I . --top sm_seq_order_prop sm_fifo.v sm_seq_queue.v sm_seq_sb.v sm_seq_ready.v sm_seq_rom.v sm_seq_decode.v sm_seq_expand.v sm_seq_xfer.v sm_seq_retire.v sm_seq_issue.v sm_seq.v sm_seq_order_prop.sv \
-slot_mul: -G WATCH_SLOTS=1 -G OPCODE=1 -G SET_CFG=32'h8001110C -G ERRORS=0
-limb_mul: -G WATCH_SLOTS=0 -G OPCODE=1 -G SET_CFG=32'h8001110C -G ERRORS=0
-slot_free: -G WATCH_SLOTS=1
-limb_free: -G WATCH_SLOTS=0
+slot: -G WATCH_SLOTS=1
+limb: -G WATCH_SLOTS=0
 bmc_tasks: prep -top sm_seq_order_prop
+# Cut points: the slot task takes the workspace ready tests as free inputs and
+# the limb task the slot counts, because neither property reads them and a
+# free value only adds behaviour.
+slot: select -assert-count 2 w:u_dut.u_issue.ready_one_ok w:u_dut.u_issue.ready_range_ok
+slot: cutpoint w:u_dut.u_issue.ready_one_ok w:u_dut.u_issue.ready_range_ok
+limb: select -assert-count 4 w:u_dut.u_issue.wr_app w:u_dut.u_issue.rd_app w:u_dut.u_issue.wr_cmp w:u_dut.u_issue.rd_cmp
+limb: cutpoint w:u_dut.u_issue.wr_app w:u_dut.u_issue.rd_app w:u_dut.u_issue.wr_cmp w:u_dut.u_issue.rd_cmp
 
 [files]
 ../../../rtl/sm_defs.vh

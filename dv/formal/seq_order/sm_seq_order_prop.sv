@@ -7,12 +7,7 @@ module sm_seq_order_prop #(
     parameter L_MAX = 2,
     parameter AXI_ADDR_W = 24,
     // watch a slot (1) or a workspace limb (0)
-    parameter WATCH_SLOTS = 1,
-    // fixed command and parameter set, or zero for free ones
-    parameter [7:0] OPCODE = 8'd0,
-    parameter [31:0] SET_CFG = 32'd0,
-    // DMA errors and the abort they start
-    parameter ERRORS = 1
+    parameter WATCH_SLOTS = 1
 ) (
     input clk,
 
@@ -234,18 +229,6 @@ module sm_seq_order_prop #(
 
   always @(*) begin
     assume (watch_slot_reg < NS);
-    if (OPCODE != 8'd0) begin
-      assume (cmd_opcode == OPCODE);
-    end
-    if (SET_CFG != 32'd0) begin
-      assume (set_cfg == SET_CFG);
-      assume (set_t == 32'd17 && set_bases == 32'h0002_0100 && set_consts == 32'd0);
-      assume (cmd_addr_a[11:0] == 12'd0 && cmd_addr_b[11:0] == 12'd0);
-      assume (cmd_addr_key[11:0] == 12'd0 && cmd_addr_out[11:0] == 12'd0);
-    end
-    if (ERRORS == 0) begin
-      assume (!dma_err_valid);
-    end
   end
 
   wire ntt_fire = ntt_valid && ntt_ready;
