@@ -57,12 +57,14 @@ Verification
   MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about a
   minute on the 40th cycle and each further cycle costs about a third more.
   The rest of every program is checked in simulation by ``sm_seq_order_chk``.
-- ``make formal`` does not meet its aim of about 10 minutes on four cores. The
-  bounded ``slot_free`` and ``limb_free`` tasks of the read-before-write proof
-  need 20 and 14 minutes of CPU time, and the whole target took 29 minutes
-  with ``JOBS=4`` on a shared machine. With the MAC fold and sampled reducer
-  value proofs added, it took 15 minutes 27 seconds with ``JOBS=8`` in the
-  last CI run.
+- ``make formal`` does not meet its aim of about 10 minutes on four cores. It
+  took 15 minutes 27 seconds with ``JOBS=8`` in the last CI run. Since then
+  the bounded read-before-write tasks were cut down (``dv/formal/README.rst``),
+  and one run with ``JOBS=3`` on a shared 8-core machine at a load average of
+  about 16 took 29 minutes 37 seconds and 40 minutes of CPU time. Of that wall
+  time the reducer range proof over 255 primes took 8.5 minutes, the sampled
+  reducer value proof 7.3, the read-before-write proof 6.2, the NTT bank proof
+  4.5 and the MAC fold proof 2.6.
 - CI (``.ci/run``) passed in 63 minutes on 8 cores in its last run, shared
   with a gate-level build, above the aim of half an hour. It has not been run to
   the end on 2 cores. One run of ``.ci/run`` on a clean clone pinned to two
@@ -74,8 +76,9 @@ Verification
   75 for the simulations, of which the two e2e cases and their two chained
   runs take 28. The reducer range proof took 12 CPU minutes in that run.
   The mutants need about 30 CPU minutes, estimated from the
-  baselines and two rows with ccache, and ``formal`` needs at least 20
-  minutes because ``slot_free`` is a single task. On two free cores CI should
+  baselines and two rows with ccache, and ``formal`` then needed at least 20
+  minutes because its longest task was a single one of 20 CPU minutes.
+  On two free cores CI should
   therefore have taken between 100 and 120 minutes, at the limit. Since then
   the acceptance tests (``dv/tests/test_accept.py``, about 59 CPU minutes of
   simulation and two more tb_top builds), the MAC fold proof and the sampled
