@@ -110,6 +110,13 @@ offsets return zero with OKAY, and writes to them are ignored with OKAY. Access
 types: RO read only, RW read/write, W1C write one to clear, W1S write one to
 trigger (reads zero).
 
+The slave decodes address bits 15:2 and ignores bits 1:0, as it ignores the
+write strobes. An access at an offset that is not word aligned therefore acts
+exactly like the access to the word that contains it, with the same data,
+effect and response. For example a read at 0x0016 returns ``IRQ_ENABLE``, and
+a write to 0x0403 writes the whole ``P`` word of prime-table entry 0 (or is
+refused with SLVERR while the tables are locked).
+
 =========== ================== ====== ======= =============================================
 Offset      Name               Access Reset   Description
 =========== ================== ====== ======= =============================================
@@ -153,6 +160,10 @@ written: from the cycle after a ``CMD_TAIL`` write that makes ``CMD_HEAD`` and
 response and ``CMD_HEAD`` equals ``CMD_TAIL``. ``RUNNING`` is set from the
 start of a descriptor fetch until the record's write response, including any
 wait for completion-ring room, and is clear while ``FATAL`` is set.
+
+Every write to ``CTRL`` also writes ``ENABLE`` from bit 0, so the host resumes
+a halted ring with 0x3. ``RESUME`` and ``FATAL_CLEAR`` are described under
+halting and errors below.
 
 ``*_BASE_HI`` registers keep ``AXI_ADDR_W - 32`` bits. Parameter-set and
 prime-table registers keep only their defined fields, and reserved words read
@@ -248,6 +259,22 @@ Bytes   Field        Description
 Addresses are byte addresses, little endian, and must be 4 KiB aligned. Bits
 above ``AXI_ADDR_W`` are ignored.
 
+The output may overlap ``ADDR_A`` or ``ADDR_B`` in any way, including the
+in-place case where ``ADDR_OUT`` equals one of them. Every read of a and b has
+returned its data before the first write to the output is issued. That write
+(``SCALE_B`` of c0 for ``MUL``, the first finished q limb for ``MUL_RELIN``)
+needs every limb of c0 in ``TEN``, which is read only after its writes have
+their responses, and the tensor work of each prime has read all four input
+polynomials before it stores a limb, directly for q primes and through ``LIFT``
+for B primes. After an ``AXI_ERROR`` record an in-place input may be partly
+overwritten, so the host cannot simply submit the command again.
+
+The output must not overlap the key, the workspace or either ring, and the
+engine does not check this. Key limbs are still read while ``MUL_RELIN`` writes
+its first output limbs, for example. Such a command still completes, because no
+unit's control depends on the data it moves, but its result and the overlapped
+data are undefined.
+
 Completion ring and record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -304,8 +331,26 @@ An error on a descriptor fetch ends that ring entry with an ``AXI_ERROR`` record
 whose tag is zero. An error on a completion record write sets ``STATUS.FATAL``
 and ``IRQ_STATUS.FATAL`` and stops the engine, with ``CMD_HEAD`` and
 ``CPL_TAIL`` left unchanged. Writing ``CTRL.FATAL_CLEAR`` makes the engine
-write the same record, ``CYCLES`` included, to the same slot again. The host
-must not resume before it has fixed the cause.
+write the same record, ``CYCLES`` included, to the same slot again, whether
+``ENABLE`` is set or not. The host must not resume before it has fixed the
+cause.
+
+``RESUME`` acts only while ``STATUS.HALTED`` is set and ``FATAL_CLEAR`` only
+while ``STATUS.FATAL`` is set. Written in any other state they are ignored and
+not remembered. A ``RESUME`` written while a command runs therefore does not
+keep that command's failure from halting the ring, and a ``RESUME`` or
+``FATAL_CLEAR`` that takes effect in the same cycle as the halt or the fatal
+error is ignored too. ``RESUME`` does not clear ``FATAL``, and ``FATAL_CLEAR``
+does not clear ``HALTED``.
+
+``ERR_INFO`` and ``ERR_ADDR`` describe the command that runs or ran last. Reset
+clears them, and so does the start of every descriptor fetch. No register
+write changes them, ``RESUME`` and ``FATAL_CLEAR`` included. Since every
+``AXI_ERROR`` record halts the ring, they hold the error of that record until
+the host resumes and the next command starts. Only the first error of a command
+is captured, so they show a failed record write only when the command had no
+earlier error, and a rewrite after ``FATAL_CLEAR`` that fails again leaves them
+unchanged.
 
 Interrupt
 ~~~~~~~~~
