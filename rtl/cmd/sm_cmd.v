@@ -332,9 +332,11 @@ module sm_cmd #(
   wire resume = csr_commit && (wr_offset == REG_CTRL) && wr_data_reg[CTRL_RESUME];
   wire fatal_clear = csr_commit && (wr_offset == REG_CTRL) && wr_data_reg[CTRL_FATAL_CLEAR];
 
-  // error capture follows sm_dma, which holds the first error since its clear
+  // Error capture follows sm_dma, which holds the first error since its clear.
+  // We clear our copy with it at every descriptor fetch, so ERR_INFO never
+  // shows the error of an older command.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || dma_err_clear) begin
       err_valid_reg <= 1'b0;
       err_write_reg <= 1'b0;
       err_resp_reg  <= 2'd0;
