@@ -29,13 +29,19 @@ PHASE_AFTER_RESET = 2
 
 FLAG_PROBE_LOCKED = 1
 FLAG_DISABLE = 2
+FLAG_STRAY_CTRL = 4
+FLAG_SAME_CYCLE = 8
 
 CMD_LOG2 = 3
 CPL_LOG2 = 2
 CONSTS = 200
 
 # forced situations of the first commands, as a roll below
-FORCED_ROLLS = {3: 0.37, 4: 0.27, 5: 0.10, 6: 0.04, 7: 0.20, 8: 0.38}
+FORCED_ROLLS = {3: 0.37, 4: 0.27, 5: 0.10, 6: 0.04, 7: 0.20, 8: 0.38, 9: 0.12}
+
+# CTRL writes in the wrong state: a stray RESUME and FATAL_CLEAR while the
+# command runs, or RESUME / FATAL_CLEAR in the cycle of the halt or fatal error
+FORCED_CTRL = {4: FLAG_SAME_CYCLE, 5: FLAG_SAME_CYCLE, 7: FLAG_STRAY_CTRL}
 
 
 def register_table(args):
@@ -133,6 +139,8 @@ def commands(rng, args, cfg):
     addr_mask = (1 << args.addr_w) - 1
     plan = [PHASE_MAIN] * args.commands + [PHASE_VICTIM] + [PHASE_AFTER_RESET] * 2
 
+    # a generator of its own, so the other fields stay as they were without it
+    ctrl_rng = random.Random(args.seed * 1000003 + 17)
     out = []
     after_reset = 0
     for i, phase in enumerate(plan):
@@ -182,6 +190,16 @@ def commands(rng, args, cfg):
             delay = 2000
         if desc_err:
             status = ST_AXI_ERROR
+        ctrl_roll = ctrl_rng.random()
+        if phase == PHASE_MAIN and i >= 2 and not desc_err and not flags:
+            if i in FORCED_CTRL:
+                flags |= FORCED_CTRL[i]
+            elif not rec_err and ctrl_roll < 0.10:
+                flags |= FLAG_STRAY_CTRL
+            elif (rec_err or status != ST_DONE) and ctrl_roll < 0.25:
+                flags |= FLAG_SAME_CYCLE
+            if flags:
+                delay = max(delay, 200)
 
         err_addr = 0
         err_resp = 0

@@ -55,6 +55,8 @@ module tb_cmd;
   localparam PHASE_AFTER_RESET = 2;
   localparam FLAG_PROBE_LOCKED = 1;
   localparam FLAG_DISABLE = 2;
+  localparam FLAG_STRAY_CTRL = 4;
+  localparam FLAG_SAME_CYCLE = 8;
 
   // clock and reset
   logic clk = 1'b0;
@@ -339,7 +341,27 @@ module tb_cmd;
     return cmd_vec[CMD_WORDS*i+5][127:64];
   endfunction
 
+  // ERR_INFO and ERR_ADDR once command i has its record: the record's error
+  // fields, or the failed record write of a command without an earlier error
+  function automatic logic [31:0] exp_err_info(int i);
+    logic [255:0] record;
+    record = exp_record(i);
+    return v_rec_err(i) ? v_fatal_info(i) : record[191:160];
+  endfunction
+  function automatic logic [63:0] exp_err_addr(int i);
+    logic [255:0] record;
+    record = exp_record(i);
+    return v_rec_err(i) ? 64'(aw_bits(v_rec_addr(i))) : record[159:96];
+  endfunction
+
   // AXI4-Lite master
+  // Half of the word-aligned offsets go out with random low address bits,
+  // which the slave must ignore.
+  function automatic logic [15:0] byte_offset(logic [15:0] addr);
+    if (addr[1:0] == 2'b00 && $urandom_range(0, 1) == 1) return addr | 16'($urandom_range(1, 3));
+    return addr;
+  endfunction
+
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
                             output logic [1:0] resp);
     int aw_wait;
@@ -347,13 +369,15 @@ module tb_cmd;
     bit aw_done;
     bit w_done;
     int b_wait;
+    logic [15:0] offset;
+    offset  = byte_offset(addr);
     aw_wait = $urandom_range(0, 2);
     w_wait  = $urandom_range(0, 2);
     aw_done = 0;
     w_done  = 0;
     while (!(aw_done && w_done)) begin
       @(negedge clk);
-      s_axil_awaddr  = addr;
+      s_axil_awaddr  = offset;
       s_axil_wdata   = data;
       s_axil_wstrb   = 4'($urandom);
       s_axil_awvalid = !aw_done && aw_wait == 0;
@@ -386,10 +410,12 @@ module tb_cmd;
                            output logic [1:0] resp);
     int ar_wait;
     int r_wait;
+    logic [15:0] offset;
+    offset  = byte_offset(addr);
     ar_wait = $urandom_range(0, 2);
     forever begin
       @(negedge clk);
-      s_axil_araddr  = addr;
+      s_axil_araddr  = offset;
       s_axil_arvalid = ar_wait == 0;
       if (ar_wait > 0) ar_wait--;
       @(posedge clk);
@@ -454,6 +480,12 @@ module tb_cmd;
   int              disables_done = 0;
   int              probed_index = -1;
   int              disabled_index = -1;
+  int              strays_done = 0;
+  int              stray_index = -1;
+  int              same_cycles_done = 0;
+  int              same_index = -1;
+  int              resumes_disabled = 0;
+  int              clears_disabled = 0;
 
   int              cur = 0;  // command the engine works on
   int              attempt = 0;  // record write attempts of that command
@@ -714,11 +746,11 @@ module tb_cmd;
         obs_wdata  <= s_axil_wdata;
       end
       if (s_axil_bvalid && s_axil_bready && s_axil_bresp == OKAY) begin
-        case (obs_awaddr)
+        case ({obs_awaddr[15:2], 2'b00})
           R_CTRL: begin
             enable_shadow <= obs_wdata[0];
-            if (obs_wdata[1]) halt_expect <= 0;
-            if (obs_wdata[2]) fatal_expect <= 0;
+            if (obs_wdata[1] && halt_expect) halt_expect <= 0;
+            if (obs_wdata[2] && fatal_expect) fatal_expect <= 0;
           end
           R_IRQ_STATUS: begin
             irq_shadow <= (irq_shadow & ~obs_wdata[2:0]) |
@@ -930,6 +962,24 @@ module tb_cmd;
     write_ok(R_CPL_LOG2SIZE, 32'h0);
     read_check(R_STATUS, 32'd0);
 
+    // an offset that is not word aligned acts on the word that contains it
+    write_ok(R_IRQ_ENABLE + 16'd3, 32'h5);
+    read_check(R_IRQ_ENABLE, 32'h5);
+    read_check(R_IRQ_ENABLE + 16'd2, 32'h5);
+    write_ok(R_IRQ_ENABLE + 16'd1, 32'h0);
+    read_check(R_IRQ_ENABLE + 16'd1, 32'h0);
+    read_check(R_ID + 16'd3, 32'h534D_0100);
+    write_ok(R_CMD_BASE_LO + 16'd2, 32'hCAFE_F00D);
+    read_check(R_CMD_BASE_LO + 16'd1, 32'hCAFE_F00D);
+    write_ok(R_CMD_BASE_LO + 16'd3, 32'h0);
+    read_check(R_CMD_BASE_LO, 32'h0);
+    write_ok(R_CTRL + 16'd1, 32'h1);
+    read_check(R_CTRL + 16'd2, 32'h1);
+    write_ok(R_CTRL + 16'd3, 32'h0);
+    read_check(R_CTRL, 32'h0);
+    write_ok(16'h001C + 16'd3, 32'hFFFF_FFFF);
+    read_check(16'h001C + 16'd2, 32'h0);
+
     // unmapped offsets
     for (int u = 0; u < nunmapped; u++) begin
       write_ok(unmapped_vec[u], $urandom);
@@ -1005,6 +1055,67 @@ module tb_cmd;
     check_true($sformatf("probe inside command %0d", index), seq_busy && seq_index == index);
   endtask
 
+  task automatic check_err_regs(input int index);
+    logic [63:0] addr;
+    addr = exp_err_addr(index);
+    read_check(R_ERR_INFO, exp_err_info(index));
+    read_check(R_ERR_ADDR_LO, addr[31:0]);
+    read_check(R_ERR_ADDR_HI, 32'(aw_bits(addr) >> 32));
+  endtask
+
+  // wait until command index has its record, with a limit
+  task automatic wait_record(input int index, input string what);
+    longint start;
+    start = cycle;
+    while (cur <= index && cycle - start < 20000) @(posedge clk);
+    check_true($sformatf("%s (cmd %0d)", what, index), cur > index);
+  endtask
+
+  // A RESUME (or a FATAL_CLEAR) whose response handshake falls in the cycle
+  // of the record write response that halts the ring (or fails) is ignored.
+  task automatic ctrl_same_cycle_as_record(input int index);
+    bit together;
+    logic [31:0] data;
+    logic [31:0] value;
+    value = v_rec_err(index) ? 32'h5 : 32'h3;
+
+    // room for the record
+    read_value(R_CPL_TAIL, data);
+    write_ok(R_CPL_HEAD, data);
+
+    hold_done = 1;
+    while (wr_state != 1) @(posedge clk);
+    @(negedge clk);
+    s_axil_awaddr  = R_CTRL;
+    s_axil_wdata   = value;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid  = 1'b1;
+    @(posedge clk);
+    check_true("CTRL write accepted", s_axil_awready && s_axil_wready);
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    while (!s_axil_bvalid) @(posedge clk);
+    @(negedge clk);
+    hold_done = 0;
+    @(negedge clk);
+    s_axil_bready = 1'b1;
+    @(posedge clk);
+    together = s_axil_bvalid && d_wr_done;
+    check_true($sformatf("CTRL response in the record cycle (cmd %0d)", index), together);
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    wait_cycles(5);
+    read_value(R_STATUS, data);
+    if (v_rec_err(index)) begin
+      check($sformatf("FATAL after FATAL_CLEAR in the failing cycle (cmd %0d)", index),
+            data & ST_FATAL, ST_FATAL);
+    end else begin
+      check($sformatf("HALTED after RESUME in the halting cycle (cmd %0d)", index),
+            data & ST_HALTED, ST_HALTED);
+    end
+  endtask
+
   task automatic handle_halt();
     int index;
     int w;
@@ -1015,12 +1126,16 @@ module tb_cmd;
     read_check(R_STATUS, (cur != posted ? ST_ACTIVE : 32'd0) | ST_HALTED);
     read_value(R_IRQ_STATUS, data);
     check_true("IRQ_STATUS.HALT after a failed command", data[1]);
-    if (v_status(index) == 2'd1) begin
-      read_check(R_ERR_INFO, cmd_vec[CMD_WORDS*index+2][191:160]);
-      read_check(R_ERR_ADDR_LO, cmd_vec[CMD_WORDS*index+2][127:96]);
-      read_check(R_ERR_ADDR_HI, cmd_vec[CMD_WORDS*index+2][159:128]);
-    end
+    check_err_regs(index);
     read_check(R_CMD_HEAD, (index + 1) % cmd_size);
+
+    // FATAL_CLEAR and writes to the error registers change nothing while halted
+    write_ok(R_ERR_INFO, $urandom);
+    write_ok(R_ERR_ADDR_LO, $urandom);
+    write_ok(R_CTRL, 32'h5);
+    wait_cycles(20);
+    read_check(R_STATUS, (cur != posted ? ST_ACTIVE : 32'd0) | ST_HALTED);
+    check_err_regs(index);
 
     // tables are writable while halted
     w = $urandom_range(0, NSETWORDS - 1);
@@ -1030,7 +1145,17 @@ module tb_cmd;
     write_ok(R_CONST + 16'(4 * consts_vec[c][44:32]), consts_vec[c][31:0]);
 
     write_ok(R_IRQ_STATUS, 32'h2);
-    write_ok(R_CTRL, 32'h3);
+    if ($urandom_range(0, 1) == 1) begin
+      // RESUME with ENABLE clear leaves HALTED, fetches nothing and keeps the error
+      write_ok(R_CTRL, 32'h2);
+      wait_cycles(20);
+      read_check(R_STATUS, cur != posted ? ST_ACTIVE : 32'd0);
+      check_err_regs(index);
+      write_ok(R_CTRL, 32'h1);
+      resumes_disabled++;
+    end else begin
+      write_ok(R_CTRL, 32'h3);
+    end
     halts_handled++;
   endtask
 
@@ -1044,13 +1169,33 @@ module tb_cmd;
     check_true("IRQ_STATUS.FATAL after a failed record", data[2]);
     read_check(R_CMD_HEAD, v_slot(index));
     read_check(R_CPL_TAIL, v_cpl_slot(index));
-    read_check(R_ERR_INFO, v_fatal_info(index));
-    read_check(R_ERR_ADDR_LO, 32'(v_rec_addr(index)));
-    read_check(R_ERR_ADDR_HI, 32'(aw_bits(v_rec_addr(index)) >> 32));
+    check_err_regs(index);
     write_refused(R_SET, 32'h0);
+
+    // RESUME and writes to the error registers change nothing while fatal
+    write_ok(R_ERR_INFO, $urandom);
+    write_ok(R_ERR_ADDR_HI, $urandom);
+    write_ok(R_CTRL, 32'h3);
     wait_cycles(30);
+    read_check(R_STATUS, ST_ACTIVE | ST_FATAL);
+    read_check(R_CMD_HEAD, v_slot(index));
+    read_check(R_CPL_TAIL, v_cpl_slot(index));
+    check_err_regs(index);
     write_ok(R_IRQ_STATUS, 32'h4);
-    write_ok(R_CTRL, 32'h5);
+    if ($urandom_range(0, 1) == 1) begin
+      // FATAL_CLEAR with ENABLE clear still writes the record again, and the
+      // error stays until the next fetch
+      write_ok(R_CTRL, 32'h4);
+      wait_record(index, "record rewrite with ENABLE clear");
+      wait_cycles(20);
+      read_check(R_STATUS, (cur != posted ? ST_ACTIVE : 32'd0) |
+                 (v_status(index) != 2'd0 ? ST_HALTED : 32'd0));
+      check_err_regs(index);
+      write_ok(R_CTRL, 32'h1);
+      clears_disabled++;
+    end else begin
+      write_ok(R_CTRL, 32'h5);
+    end
     fatals_handled++;
   endtask
 
@@ -1119,6 +1264,35 @@ module tb_cmd;
         disables_done++;
       end
 
+      // RESUME and FATAL_CLEAR while the command runs are not remembered
+      if (seq_busy && (v_flags(seq_index) & FLAG_STRAY_CTRL) != 0 && stray_index != seq_index) begin
+        stray_index = seq_index;
+        write_ok(R_CTRL, 32'h7);
+        read_value(R_STATUS, status);
+        check($sformatf("STATUS after a stray RESUME and FATAL_CLEAR (cmd %0d)", stray_index),
+              status & (ST_RUNNING | ST_HALTED | ST_FATAL), ST_RUNNING);
+        while (cur <= stray_index && cycle - start < 1000000) begin
+          read_value(R_CPL_TAIL, data);
+          write_ok(R_CPL_HEAD, data);
+        end
+        check_true($sformatf("record after a stray RESUME (cmd %0d)", stray_index),
+                   cur > stray_index);
+        // a failed command halts the ring before the next one can start
+        if (v_status(stray_index) != 2'd0) begin
+          read_value(R_STATUS, status);
+          check($sformatf("HALTED after a stray RESUME (cmd %0d)", stray_index),
+                status & ST_HALTED, ST_HALTED);
+        end
+        strays_done++;
+      end
+
+      // RESUME or FATAL_CLEAR in the very cycle of the halt or fatal error
+      if (seq_busy && (v_flags(seq_index) & FLAG_SAME_CYCLE) != 0 && same_index != seq_index) begin
+        same_index = seq_index;
+        ctrl_same_cycle_as_record(same_index);
+        same_cycles_done++;
+      end
+
       read_value(R_STATUS, status);
       if ((status & ST_HALTED) != 0) handle_halt();
       if ((status & ST_FATAL) != 0) handle_fatal();
@@ -1142,6 +1316,9 @@ module tb_cmd;
         "main run: %0d commands in %0d cycles, %0d fetches, %0d halts, %0d fatal, %0d probes, %0d disables, %0d full-ring wait cycles",
         cur, cycle - start, fetches, halts_handled, fatals_handled, probes_done, disables_done,
         full_waits);
+    $display(
+        "main run: %0d stray CTRL writes, %0d in the record cycle, %0d RESUME and %0d FATAL_CLEAR with ENABLE clear",
+        strays_done, same_cycles_done, resumes_disabled, clears_disabled);
   endtask
 
   task automatic check_interrupts();
@@ -1282,6 +1459,11 @@ module tb_cmd;
     check_true("fatal exercised", fatals_handled > 0);
     check_true("refusal exercised", probes_done > 0);
     check_true("ENABLE clear exercised", disables_done > 0);
+    check_true("stray RESUME exercised", strays_done > 0);
+    check_true("RESUME or FATAL_CLEAR in the record cycle exercised", same_cycles_done > 0);
+    check_true("RESUME with ENABLE clear exercised", resumes_disabled > 0);
+    check_true("FATAL_CLEAR with ENABLE clear exercised", clears_disabled > 0);
+    check_err_regs(nmain - 1);
     check_true("crd port exercised", crd_reads > 100);
     check_tables();
     ports_check = 0;
