@@ -707,6 +707,9 @@ task test_axi_error(string target, bit write);
   wait_records(2, timeout_cycles);
   expect_record(1, desc.tag, RECORD_DONE, 32'h0, 64'h0, "command after an AXI error");
   compare_words(expected, "output after an AXI error");
+  // the next descriptor fetch cleared the error registers
+  push_err_regs(steps, 32'h0, 64'h0);
+  reg_script(steps, "error registers after a clean command");
   finish_case();
 endtask
 
@@ -1104,6 +1107,62 @@ task test_cpl_ring_page_end();
            total, page_end_records);
 endtask
 
+// The first command with its output over input a or b (+in_place=a or b).
+// Every read of the inputs has its data before the first output write, so the
+// result is bit-exact, and the memory model reports a write that overlaps a
+// read still in flight. For MUL over a, c2 also covers the start of b.
+task test_in_place();
+  desc_t desc;
+  set_t set;
+  window_t out;
+  window_t keep;
+  check_word_t expected[$];
+  string target;
+  longint unsigned lb;
+  longint unsigned ws_base;
+  longint unsigned ws_limbs;
+  longint unsigned addr;
+  need_case();
+  if (!$value$plusargs("in_place=%s", target)) target = "a";
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  addr = target == "b" ? desc.addr_b : desc.addr_a;
+  foreach (expected[i]) expected[i].word = expected[i].word - desc.addr_out / 4 + addr / 4;
+  desc.addr_out = addr;
+  out.lo = addr;
+  out.hi = addr + out_bytes(desc, set);
+
+  // the output must stay off the key, the workspace and the rings
+  lb = limb_bytes(set);
+  ws_base = {32'(shadow_value(REG_WS_BASE_HI)), 32'(shadow_value(REG_WS_BASE_LO))} & ADDR_MASK;
+  ws_limbs = 4 * set.k + 3 * (set.l + set.k) + 3 * set.k + 3 * set.l + set.dnum * (set.l + set.alpha)
+               + 2 * set.alpha + 2 * set.l;
+  keep.lo = ws_base;
+  keep.hi = ws_base + ws_limbs * lb;
+  if (overlaps(out.lo, out.hi - out.lo, keep)) fail("in-place output reaches the workspace");
+  if (desc.op[7:0] == OP_MUL_RELIN) begin
+    keep.lo = desc.addr_key;
+    keep.hi = desc.addr_key + 2 * set.dnum * (set.l + set.alpha) * lb;
+    if (overlaps(out.lo, out.hi - out.lo, keep)) fail("in-place output reaches the key");
+  end
+  if (overlaps(out.lo, out.hi - out.lo, u_mem.cmd_ring) ||
+      overlaps(out.lo, out.hi - out.lo, u_mem.cpl_ring))
+    fail("in-place output reaches a ring");
+  $display("[%0t] TB output of %0d bytes at 0x%010h over input %s", $time, out.hi - out.lo, out.lo,
+           target);
+
+  u_mem.wr_windows.push_back(out);
+  write_desc(0, desc);
+  expected_tags.push_back(desc.tag);
+  u_mem.clear_counters();
+  submit(1);
+  wait_records(1, timeout_cycles);
+  expect_record(0, desc.tag, RECORD_DONE, 32'h0, 64'h0, "in-place command");
+  compare_words(expected, "in-place output");
+  finish_case();
+endtask
+
 `include "sm_tb_accept.svh"
 
 task run_test(string name);
@@ -1127,5 +1186,6 @@ task run_test(string name);
   else if (name == "enable_clear") test_enable_clear();
   else if (name == "set_write_while_halted") test_set_write_while_halted();
   else if (name == "fatal_after_command") test_fatal_after_command();
+  else if (name == "in_place") test_in_place();
   else fail({"unknown test ", name});
 endtask

@@ -152,12 +152,17 @@ CASE_TESTS = [
     ("table_write_while_active", "mulrelin_l1", []),
     ("chained_commands", "two_sets", []),
     ("chained_commands", "e2e_seed01", []),
+    ("in_place", "mulrelin_l1", ["+in_place=a"]),
+    ("in_place", "mulrelin_l4_d3", ["+in_place=b"]),
 ]
 
 
 # the same scenarios on the 128-bit port, where every limb moves in twice the beats
 NARROW_CASE_TESTS = [entry for entry in CASE_TESTS if entry[0] != "chained_commands"]
 NARROW_CASE_TESTS += [("chained_commands", "two_sets", []), ("chained_commands", "e2e_seed01", [])]
+
+# MUL over a, whose c2 also covers the start of b, on the default build only
+CASE_TESTS += [("in_place", "mul_l8", ["+in_place=a"])]
 
 
 def case_test_param(test, name, extra, build="default"):
