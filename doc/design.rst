@@ -1189,6 +1189,12 @@ sets ``FATAL`` and leaves the indices, and after ``FATAL_CLEAR`` the frozen
 record, ``CYCLES`` included, is written to the same slot again. ``ACTIVE`` is
 high while an entry is pending or the state is not ``S_IDLE``.
 
+``RESUME`` only clears ``HALTED``, and ``FATAL_CLEAR`` only acts in ``S_FATAL``,
+so either one written in another state is lost. A halt raised in the same cycle
+as a ``RESUME`` wins. The ``ERR_INFO`` and ``ERR_ADDR`` registers copy the
+error that sm_dma holds and are cleared with it by ``dma_err_clear``, so they
+never show the error of an older command.
+
 Aborting a command
 ------------------
 

@@ -125,11 +125,6 @@ Verification
   and a write error in the same cycle, a ring of 4,096 entries wrapped with
   computing commands, and addresses between 64 MiB and 4 GiB (the bench
   memory holds 64 MiB, and ``+addr_high`` only sets bits 39:32).
-- ``interface.rst`` does not say what an access to a register offset that is
-  not word aligned does, when ``ERR_INFO`` and ``ERR_ADDR`` are cleared, what
-  ``RESUME`` or ``FATAL_CLEAR`` do when the ring is not halted or fatal, or
-  whether ``ADDR_OUT`` may overlap ``ADDR_A`` or ``ADDR_B``. No test checks
-  these cases.
 - The model's register machine (``dv/model/smmodel/engine.py``) does not
   drop descriptor address bits above ``AXI_ADDR_W`` and takes a
   ``*_LOG2SIZE`` field above 12 as its value rather than as 12. The random

@@ -85,6 +85,12 @@ narrow builds.
      - Table writes refused between queued commands
    * - ``bad_param``
      - Each validation rule ends the command with ``BAD_PARAM``
+   * - ``in_place``
+     - The first command with ``ADDR_OUT`` equal to ``ADDR_A`` (MUL_RELIN at
+       l = 1, and MUL at l = 8, whose c2 also covers the start of b) or to
+       ``ADDR_B`` (MUL_RELIN at l = 4) is bit-exact, and the memory BFM
+       reports no write that overlaps a read in flight. Unlike the rest of
+       the bench, this test was written with the RTL at hand
    * - ``test_bfm_selftest``, ``test_checker_catches``
      - The memory BFM and the protocol checker against a register model and
        a random AXI4 master, and each injected protocol violation reported by
@@ -148,8 +154,9 @@ sm_bconv with sm_scale (every conversion and the scaling at the corners, and
 aborts while a tile read or write waits for a busy bank), sm_dma
 (random transfers against a reordering memory with errors and aborts), sm_spad
 (arbitration and NTT ownership), sm_mac (the three operations), sm_cmd
-(registers, rings and error records) and sm_seq (pass order and dependencies
-with behavioural units).
+(registers at aligned and unaligned offsets, rings, error records, the error
+registers of each command, and ``RESUME`` and ``FATAL_CLEAR`` in every state)
+and sm_seq (pass order and dependencies with behavioural units).
 
 Formal
 ------
