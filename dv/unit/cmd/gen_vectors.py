@@ -200,6 +200,9 @@ def commands(rng, args, cfg):
                 flags |= FLAG_SAME_CYCLE
             if flags:
                 delay = max(delay, 200)
+        # some record writes fail again after the first FATAL_CLEAR
+        if rec_err and (i == 4 or ctrl_rng.random() < 0.3):
+            rec_err = 2
 
         err_addr = 0
         err_resp = 0

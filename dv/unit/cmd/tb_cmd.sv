@@ -308,7 +308,11 @@ module tb_cmd;
     return cmd_vec[CMD_WORDS*i+4][40];
   endfunction
   function automatic logic v_rec_err(int i);
-    return cmd_vec[CMD_WORDS*i+4][48];
+    return cmd_vec[CMD_WORDS*i+4][55:48] != 8'd0;
+  endfunction
+  // failed attempts of the record write
+  function automatic int v_rec_fails(int i);
+    return int'(cmd_vec[CMD_WORDS*i+4][55:48]);
   endfunction
   function automatic int v_phase(int i);
     return int'(cmd_vec[CMD_WORDS*i+4][63:56]);
@@ -485,6 +489,7 @@ module tb_cmd;
   int              same_cycles_done = 0;
   int              same_index = -1;
   int              resumes_disabled = 0;
+  int              refatals = 0;
   int              clears_disabled = 0;
 
   int              cur = 0;  // command the engine works on
@@ -704,7 +709,7 @@ module tb_cmd;
         if (hold_done) begin
           wr_wait <= 0;
         end else if (wr_wait == 0) begin
-          wr_fail = v_rec_err(cur) && attempt == 0;
+          wr_fail = attempt < v_rec_fails(cur);
           d_wr_done <= 1'b1;
           d_wr_err  <= wr_fail;
           wr_state  <= 0;
@@ -1145,7 +1150,7 @@ module tb_cmd;
     write_ok(R_CONST + 16'(4 * consts_vec[c][44:32]), consts_vec[c][31:0]);
 
     write_ok(R_IRQ_STATUS, 32'h2);
-    if ($urandom_range(0, 1) == 1) begin
+    if (resumes_disabled == 0 || $urandom_range(0, 1) == 1) begin
       // RESUME with ENABLE clear leaves HALTED, fetches nothing and keeps the error
       write_ok(R_CTRL, 32'h2);
       wait_cycles(20);
@@ -1163,6 +1168,8 @@ module tb_cmd;
     int index;
     logic [31:0] data;
     index = cur;
+    // a rewrite that fails again keeps the error of the first failure
+    if (attempt > 1) refatals++;
     wait_cycles($urandom_range(20, 60));
     read_check(R_STATUS, ST_ACTIVE | ST_FATAL);
     read_value(R_IRQ_STATUS, data);
@@ -1182,7 +1189,7 @@ module tb_cmd;
     read_check(R_CPL_TAIL, v_cpl_slot(index));
     check_err_regs(index);
     write_ok(R_IRQ_STATUS, 32'h4);
-    if ($urandom_range(0, 1) == 1) begin
+    if (attempt >= v_rec_fails(index) && (clears_disabled == 0 || $urandom_range(0, 1) == 1)) begin
       // FATAL_CLEAR with ENABLE clear still writes the record again, and the
       // error stays until the next fetch
       write_ok(R_CTRL, 32'h4);
@@ -1317,8 +1324,8 @@ module tb_cmd;
         cur, cycle - start, fetches, halts_handled, fatals_handled, probes_done, disables_done,
         full_waits);
     $display(
-        "main run: %0d stray CTRL writes, %0d in the record cycle, %0d RESUME and %0d FATAL_CLEAR with ENABLE clear",
-        strays_done, same_cycles_done, resumes_disabled, clears_disabled);
+        "main run: %0d stray CTRL writes, %0d in the record cycle, %0d RESUME and %0d FATAL_CLEAR with ENABLE clear, %0d failed rewrites",
+        strays_done, same_cycles_done, resumes_disabled, clears_disabled, refatals);
   endtask
 
   task automatic check_interrupts();
@@ -1463,6 +1470,7 @@ module tb_cmd;
     check_true("RESUME or FATAL_CLEAR in the record cycle exercised", same_cycles_done > 0);
     check_true("RESUME with ENABLE clear exercised", resumes_disabled > 0);
     check_true("FATAL_CLEAR with ENABLE clear exercised", clears_disabled > 0);
+    check_true("failed rewrite exercised", refatals > 0);
     check_err_regs(nmain - 1);
     check_true("crd port exercised", crd_reads > 100);
     check_tables();
