@@ -37,7 +37,7 @@ CPL_LOG2 = 2
 CONSTS = 200
 
 # forced situations of the first commands, as a roll below
-FORCED_ROLLS = {3: 0.37, 4: 0.27, 5: 0.10, 6: 0.04, 7: 0.20, 8: 0.38, 9: 0.12}
+FORCED_ROLLS = {3: 0.37, 4: 0.27, 5: 0.10, 6: 0.04, 7: 0.20, 8: 0.38, 9: 0.12, 10: 0.20}
 
 # CTRL writes in the wrong state: a stray RESUME and FATAL_CLEAR while the
 # command runs, or RESUME / FATAL_CLEAR in the cycle of the halt or fatal error
@@ -190,6 +190,12 @@ def commands(rng, args, cfg):
             delay = 2000
         if desc_err:
             status = ST_AXI_ERROR
+        # a record write that fails after an AXI error of its command, whose
+        # error stays the captured one
+        late_rec_err = (phase == PHASE_MAIN and i >= 2 and i not in FORCED_CTRL
+                        and status == ST_AXI_ERROR and (i == 10 or ctrl_rng.random() < 0.3))
+        if late_rec_err:
+            rec_err = 1
         ctrl_roll = ctrl_rng.random()
         if phase == PHASE_MAIN and i >= 2 and not desc_err and not flags:
             if i in FORCED_CTRL:
@@ -217,7 +223,10 @@ def commands(rng, args, cfg):
             err_write = rng.getrandbits(1)
 
         rec_addr = cfg["cpl_base"] + 32 * cpl_slot
-        rec_err_resp = rng.choice([RESP_SLVERR, RESP_DECERR]) if rec_err else 0
+        if late_rec_err:
+            rec_err_resp = ctrl_rng.choice([RESP_SLVERR, RESP_DECERR])
+        else:
+            rec_err_resp = rng.choice([RESP_SLVERR, RESP_DECERR]) if rec_err else 0
         fatal_info = (1 << 8 | 1 << 4 | rec_err_resp) if rec_err else 0
 
         if status == ST_AXI_ERROR:

@@ -350,12 +350,14 @@ module tb_cmd;
   function automatic logic [31:0] exp_err_info(int i);
     logic [255:0] record;
     record = exp_record(i);
-    return v_rec_err(i) ? v_fatal_info(i) : record[191:160];
+    if (v_status(i) == 2'd1) return record[191:160];
+    return v_rec_err(i) ? v_fatal_info(i) : 32'd0;
   endfunction
   function automatic logic [63:0] exp_err_addr(int i);
     logic [255:0] record;
     record = exp_record(i);
-    return v_rec_err(i) ? 64'(aw_bits(v_rec_addr(i))) : record[159:96];
+    if (v_status(i) == 2'd1) return record[159:96];
+    return v_rec_err(i) ? 64'(aw_bits(v_rec_addr(i))) : 64'd0;
   endfunction
 
   // AXI4-Lite master
@@ -490,6 +492,7 @@ module tb_cmd;
   int              same_index = -1;
   int              resumes_disabled = 0;
   int              refatals = 0;
+  int              late_fatals = 0;
   int              clears_disabled = 0;
 
   int              cur = 0;  // command the engine works on
@@ -713,7 +716,8 @@ module tb_cmd;
           d_wr_done <= 1'b1;
           d_wr_err  <= wr_fail;
           wr_state  <= 0;
-          if (wr_fail) begin
+          // sm_dma keeps the first error since its clear
+          if (wr_fail && !dma_err_valid) begin
             dma_err_valid <= 1'b1;
             dma_err_addr  <= aw_bits(v_rec_addr(cur));
             dma_err_resp  <= v_rec_err_resp(cur);
@@ -1170,6 +1174,8 @@ module tb_cmd;
     index = cur;
     // a rewrite that fails again keeps the error of the first failure
     if (attempt > 1) refatals++;
+    // after an AXI error of the command the registers keep that error
+    if (v_status(index) == 2'd1) late_fatals++;
     wait_cycles($urandom_range(20, 60));
     read_check(R_STATUS, ST_ACTIVE | ST_FATAL);
     read_value(R_IRQ_STATUS, data);
@@ -1471,6 +1477,7 @@ module tb_cmd;
     check_true("RESUME with ENABLE clear exercised", resumes_disabled > 0);
     check_true("FATAL_CLEAR with ENABLE clear exercised", clears_disabled > 0);
     check_true("failed rewrite exercised", refatals > 0);
+    check_true("failed record after an AXI error exercised", late_fatals > 0);
     check_err_regs(nmain - 1);
     check_true("crd port exercised", crd_reads > 100);
     check_tables();
