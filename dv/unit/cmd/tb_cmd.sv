@@ -1330,7 +1330,7 @@ module tb_cmd;
         cur, cycle - start, fetches, halts_handled, fatals_handled, probes_done, disables_done,
         full_waits);
     $display(
-        "main run: %0d stray CTRL writes, %0d in the record cycle, %0d RESUME and %0d FATAL_CLEAR with ENABLE clear, %0d failed rewrites",
+        "main run: %0d stray CTRL writes, %0d in the record cycle, %0d RESUME and %0d FATAL_CLEAR with ENABLE clear, %0d refused rewrites",
         strays_done, same_cycles_done, resumes_disabled, clears_disabled, refatals);
   endtask
 
