@@ -31,8 +31,24 @@ Missed targets
   before ``make pnr`` can pass. sm_dma was synthesized for layout (63,342
   cells) and not placed, and the others were not started.
 - ``make gls`` has not passed on the netlist of the whole layout build
-  (1,509,653 cells). Icarus was killed for lack of memory at 10.4 GB while it
-  compiled that netlist, on a machine shared with a layout and a synthesis.
+  (1,509,653 cells), because neither simulator holds it on this machine
+  (24 GB, shared). Icarus was stopped at 14.6 GB while it compiled that
+  netlist with the ASAP7 cell models, and at 14.8 GB with the cells' Liberty
+  functions as plain Verilog models in their place. Flattening it for
+  Verilator, or for Icarus with flops starting at X, was stopped at 12.3 GB
+  while Yosys still read it. At the 27 kB per cell that the flattening of
+  sm_ntt took (7.9 GB for 293,057 cells), it needs about 40 GB. That netlist
+  also predates the sm_ntt fix for stages shorter than the twiddle warm-up.
+  We therefore checked the large units one at a time, each netlist in place
+  of its RTL (``GLS_UNITS=sm_ntt make gls`` and so on), with the model case
+  run from random initial state. Both checks pass with the netlist of sm_seq,
+  sm_ntt, sm_mac, sm_bconv, sm_spad or sm_cmd, and the model case ends in
+  231,005 cycles as with the RTL. sm_ntt and sm_mac were synthesized from the
+  current RTL for this, and sm_cmd and sm_seq earlier from the same RTL. For
+  sm_bconv and sm_spad we checked their modules from the netlist of the whole
+  layout build, put where the script looks for a unit netlist, since their
+  RTL has not changed since that synthesis. The sm_dma netlist was not run
+  again.
   With the synthesized sm_cmd, sm_dma and sm_seq of the layout build in place
   of their RTL (``GLS_UNITS="sm_cmd sm_dma sm_seq" make gls``), which between
   them drive every control output, the reset check from X passes, but the
@@ -43,10 +59,7 @@ Missed targets
   test. The cause is not yet known. It may be a difference between the
   simulated and the synthesized sm_dma write channel, which would corrupt
   write bursts in silicon, or an effect of simulating the netlist, and it must
-  be found before tape-out. With the sm_seq netlist alone, both the reset
-  check and ``mulrelin_l1`` pass (README). This was the second attempt. The
-  first could not start, because the synthesis of the layout build had not
-  finished.
+  be found before tape-out.
 
 Verification
 ------------

@@ -195,6 +195,6 @@ if [[ " $checks " == *" case "* ]]; then
   passed+=("model case $case_name")
 fi
 
-cat "$build/times"
 [ ${#passed[@]} -gt 0 ] || { echo "GLS FAIL: no check selected in GLS_CHECKS"; exit 1; }
+cat "$build/times"
 echo "GLS PASS: $(IFS=,; echo "${passed[*]}" | sed 's/,/ and /g')"
