@@ -241,7 +241,8 @@ def wait_with_usage(proc, limit):
 
 
 def note_cpu(log, cpu, wall):
-    line = json.dumps(dict(name=str(log.parent.relative_to(BUILD)), cpu=round(cpu, 2), wall=round(wall, 2)))
+    line = json.dumps(dict(name=str(log.parent.relative_to(BUILD)), cpu=round(cpu, 2), wall=round(wall, 2),
+                           end=round(time.time(), 1)))
     with table_lock:
         with (BUILD / "cpu.jsonl").open("a") as handle:
             handle.write(line + "\n")

@@ -71,7 +71,8 @@ def note_cpu(kind, name, cpu, wall):
     """Appends one line to this process's CPU record under BUILD/cpu."""
     folder = BUILD / "cpu"
     folder.mkdir(parents=True, exist_ok=True)
-    record = dict(kind=kind, name=str(name), cpu=round(cpu, 2), wall=round(wall, 2))
+    record = dict(kind=kind, name=str(name), cpu=round(cpu, 2), wall=round(wall, 2),
+                  end=round(time.time(), 1))
     with open(folder / f"{os.getpid()}.jsonl", "a") as handle:
         handle.write(json.dumps(record) + "\n")
 

@@ -21,6 +21,54 @@ def minutes(seconds):
     return f"{seconds / 60:7.1f}"
 
 
+def timeline(files):
+    """Wall-clock view of one pytest run: when each worker went idle, and the items that ended last.
+
+    Items of one worker run one after the other, so a record without an end
+    time is placed after the previous item of its worker.
+    """
+    spans = []
+    for path in files:
+        clock = None
+        for row in records([path]):
+            if row["kind"] != "item":
+                continue
+            end = row.get("end")
+            if end is None:
+                end = (clock or 0.0) + row["wall"]
+            spans.append((end - row["wall"], end, row["name"], path.stem))
+            clock = end
+    if not spans:
+        return
+    first = min(span[0] for span in spans)
+    last = max(span[1] for span in spans)
+    workers = {}
+    for start, end, _, worker in spans:
+        workers[worker] = max(workers.get(worker, first), end)
+    busy = sum(end - start for start, end, _, _ in spans)
+    idle_tail = sum(last - end for end in workers.values())
+    print(f"  span {minutes(last - first)} min on {len(workers)} workers, busy {busy / (last - first) / len(workers) * 100:.0f} %"
+          f", {minutes(idle_tail)} worker min idle after each worker's last item")
+    for start, end, name, _ in sorted(spans, key=lambda span: -span[1])[:5]:
+        print(f"  {(start - first) / 60:6.1f} to {(end - first) / 60:6.1f} min  {name}")
+
+
+def chains(rows):
+    """The longest chain of each model: its build and then its longest simulation."""
+    builds = {}
+    runs = {}
+    for row in rows:
+        folder = row["name"].split("/")[0]
+        if row["kind"] == "build":
+            builds[folder] = max(builds.get(folder, 0.0), row["wall"])
+        elif row["kind"] == "sim":
+            if row["wall"] > runs.get(folder, (0.0, ""))[0]:
+                runs[folder] = (row["wall"], row["name"])
+    found = [(builds[f] + runs[f][0], builds[f], runs[f]) for f in builds if f in runs]
+    for total, build, (wall, name) in sorted(found, reverse=True)[:5]:
+        print(f"  {total / 60:6.1f} min  build {build / 60:5.1f} min, then {name} {wall / 60:5.1f} min")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build"), help="build folder (default: build)")
@@ -47,6 +95,10 @@ def main():
             print(f"  {kind:8} {minutes(seconds)} CPU min")
         for row in items[:args.top]:
             print(f"  {row['cpu']:8.0f} s  {row['wall']:8.0f} s wall  {row['name']}")
+        print(f"{folder.relative_to(build)}: the items that ended last")
+        timeline(files)
+        print(f"{folder.relative_to(build)}: longest chains, wall clock")
+        chains(rows)
 
     for name in ("formal", "mutants"):
         path = build / name / "cpu.jsonl"
