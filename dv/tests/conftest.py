@@ -94,6 +94,16 @@ def _case_weight(name):
     return size * commands
 
 
+def _shape_weight(build, shape):
+    """Rough simulation cost of an acceptance run, from the shape its case is drawn from."""
+    if "l" in shape:
+        l = max(shape["l"])
+    else:
+        l = (min(BUILDS[build]["L_MAX"], shape.get("l_max", 8)) + 1) / 2
+    size = (1 << max(shape["logn"])) * (l + 1) * ((l + 1) / 2 + 2)
+    return int(size * shape.get("commands", 2))
+
+
 def _weight(item):
     """Sort key that puts model builds first and then the longest runs."""
     name = item.originalname or item.name
@@ -106,6 +116,8 @@ def _weight(item):
     weight = 0
     if "name" in params and (CASE_SPECS / f"{params['name']}.json").exists():
         weight = _case_weight(params["name"])
+    elif "shape" in params:
+        weight = _shape_weight(params["build"], params["shape"])
     elif name in ("test_slverr_column", "test_slverr_last_output_write"):
         weight = _case_weight("mulrelin_l4_d3" if name == "test_slverr_column" else "mulrelin_l1")
     if params.get("build", "default") not in ("default", "narrow"):
@@ -115,10 +127,30 @@ def _weight(item):
     return (2, -weight)
 
 
+def _build_cost(item):
+    """Rough compile time of a model: its butterfly count, a quarter of it unoptimized."""
+    build = item.callspec.params.get("build")
+    if build not in BUILDS:
+        return 1
+    return BUILDS[build]["BUTTERFLIES"] / (4 if build in UNOPTIMIZED else 1)
+
+
 def pytest_collection_modifyitems(config, items):
     # Long items go first, so that no long run starts when the other
     # workers are about to finish. The order is the same on every worker.
     items.sort(key=_weight)
+
+    # xdist hands each worker two items at the start, so the builds are
+    # paired as largest with smallest. The two 16-butterfly builds then land
+    # on different workers instead of one after the other on the same one.
+    builds = [item for item in items if _weight(item) == (0, 0)]
+    builds.sort(key=_build_cost, reverse=True)
+    paired = []
+    while builds:
+        paired.append(builds.pop(0))
+        if builds:
+            paired.append(builds.pop())
+    items[:len(paired)] = paired
 
 
 def _no_core_dumps():
