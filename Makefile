@@ -41,14 +41,57 @@ slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
 all: lint elab test
 
-# CI simulates the suite once, with coverage, and reports coverage from that run
+# CI simulates the suite once, with coverage, and reports coverage from that
+# run. The targets run side by side, each with its output in build/ci, so that
+# the proofs and the mutants use the cores that the suite leaves idle instead
+# of following it. The proofs start at once, because their longest task runs
+# for about 20 minutes alone, and the mutants follow them. The suite runs at a
+# lower priority than the proofs to keep each sby call within the one-hour
+# limit of dv/formal/test_formal.py, and the mutants run each test in a session
+# of its own, which the kernel's autogroup scheduling shares out like another
+# user. Every target runs to its end, and CI fails when any of them fails or
+# leaves no result.
+CI_LOGS        := $(BUILD)/ci
+CI_TARGETS     := lint elab test coverage formal mutants
+CI_FORMAL_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
+CI_MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+CI_TEST_NICE   ?= 5
+
+ci_step = start=$$(date +%s); echo "ci: $(1) started"; \
+  $(3) $(MAKE) --no-print-directory $(2) > $(CI_LOGS)/$(1).log 2>&1; status=$$?; \
+  minutes=$$(awk "BEGIN {printf \"%.1f\", ($$(date +%s) - $$start) / 60}"); \
+  echo "$$status $$minutes" > $(CI_LOGS)/$(1).status; \
+  if [ $$status -eq 0 ]; then echo "ci: $(1) passed in $$minutes min"; \
+  else echo "ci: $(1) FAILED (status $$status) in $$minutes min"; fi
+
 ci:
-	$(MAKE) --no-print-directory lint
-	$(MAKE) --no-print-directory elab
-	$(MAKE) --no-print-directory test COVERAGE=1
-	$(MAKE) --no-print-directory coverage
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory mutants
+	@rm -rf $(CI_LOGS) && mkdir -p $(CI_LOGS)
+	@start=$$(date +%s); \
+	  ( $(call ci_step,lint,lint) ) & \
+	  ( $(call ci_step,elab,elab) ) & \
+	  ( $(call ci_step,test,test COVERAGE=1,nice -n $(CI_TEST_NICE)); \
+	    $(call ci_step,coverage,coverage) ) & \
+	  ( $(call ci_step,formal,formal JOBS=$(CI_FORMAL_JOBS)); \
+	    $(call ci_step,mutants,mutants JOBS=$(CI_MUTANT_JOBS)) ) & \
+	  wait; \
+	  echo "$$(( $$(date +%s) - start ))" > $(CI_LOGS)/wall.txt
+	@failed=; \
+	  for target in $(CI_TARGETS); do \
+	    read status minutes < $(CI_LOGS)/$$target.status 2>/dev/null || status=; \
+	    if [ "$$status" != 0 ]; then \
+	      failed="$$failed $$target"; \
+	      echo; echo "==== $$target: last lines of $(CI_LOGS)/$$target.log"; \
+	      tail -n 60 $(CI_LOGS)/$$target.log 2>/dev/null || echo "no log"; \
+	    fi; \
+	  done; \
+	  echo; echo "==== make ci, $(JOBS) jobs, $$(awk '{printf "%.1f", $$1 / 60}' $(CI_LOGS)/wall.txt) min wall"; \
+	  for target in $(CI_TARGETS); do \
+	    read status minutes < $(CI_LOGS)/$$target.status 2>/dev/null || { status=; minutes=-; }; \
+	    case "$$status" in 0) result=pass ;; "") result="FAIL (no result)" ;; *) result="FAIL (status $$status)" ;; esac; \
+	    last=$$(grep -E -i '(passed|failed|error|match|mutants:|proven|pass in)' $(CI_LOGS)/$$target.log 2>/dev/null | tail -n 1 | cut -c1-100); \
+	    printf '%-9s %-18s %6s min  %s\n' "$$target" "$$result" "$$minutes" "$$last"; \
+	  done; \
+	  [ -z "$$failed" ] || { echo "make ci failed:$$failed"; exit 1; }
 
 lint: lint-format $(addprefix lint-,$(BUILDS))
 
