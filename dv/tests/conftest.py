@@ -32,12 +32,10 @@ BUILDS = {
     "b8": dict(BUTTERFLIES=8, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256),
 }
 
-# Builds that run one short case are compiled without optimization. At -Os the
-# C++ compile of a 16-butterfly tb_top takes about 320 CPU seconds against 65
-# at -O0, and its one case then runs in 35 s instead of 5. With four
-# butterflies (lmax7) the case runs 95 s at -O0 and nothing is gained.
-UNOPTIMIZED = {"lmax3", "lmax5", "lmax6"}
-NO_OPTIMIZATION = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# Every model is compiled at -Os. At -O0 a 16-butterfly tb_top compiles in 65
+# CPU seconds instead of about 320 but simulates about seven times slower, and
+# since the lmax builds also run an acceptance case at l = L_MAX, that case
+# alone took 308 CPU seconds on the unoptimized lmax5 build.
 
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2"]
 VERILATOR += shlex.split(os.environ.get("SM_VERILATOR_FLAGS", ""))
@@ -128,11 +126,9 @@ def _weight(item):
 
 
 def _build_cost(item):
-    """Rough compile time of a model: its butterfly count, a quarter of it unoptimized."""
+    """Rough compile time of a model: its butterfly count."""
     build = item.callspec.params.get("build")
-    if build not in BUILDS:
-        return 1
-    return BUILDS[build]["BUTTERFLIES"] / (4 if build in UNOPTIMIZED else 1)
+    return BUILDS[build]["BUTTERFLIES"] if build in BUILDS else 1
 
 
 def pytest_collection_modifyitems(config, items):
@@ -208,11 +204,11 @@ def _digest(paths, flags):
     return digest.hexdigest()
 
 
-def verilate(directory, top, file_lists, parameters, patterns, optimize=True):
+def verilate(directory, top, file_lists, parameters, patterns):
     """Builds top into directory once for a given set of sources and flags."""
     directory.mkdir(parents=True, exist_ok=True)
     flags = [f"-G{key}={value}" for key, value in parameters.items()]
-    command = VERILATOR + ([] if optimize else NO_OPTIMIZATION)
+    command = list(VERILATOR)
     command += [arg for name in file_lists for arg in ("-f", name)]
     command += ["--top-module", top, "--Mdir", directory / "obj"] + flags
     stamp = directory / "stamp"
@@ -244,8 +240,7 @@ def bench():
                                         ["rtl/sm_top.f", "rtl/sm_chk.f", "dv/tb/tb.f"],
                                         BUILDS[build],
                                         ("rtl/**/*.v", "rtl/**/*.vh", "rtl/**/*.sv",
-                                         "dv/tb/*.sv", "dv/tb/*.svh"),
-                                        optimize=build not in UNOPTIMIZED)
+                                         "dv/tb/*.sv", "dv/tb/*.svh"))
         return _binaries[build]
 
     return get
