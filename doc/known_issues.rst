@@ -63,25 +63,39 @@ Verification
   with ``JOBS=4`` on a shared machine. With the MAC fold and sampled reducer
   value proofs added, it took 15 minutes 27 seconds with ``JOBS=8`` in the
   last CI run.
-- CI (``.ci/run``) passed in 63 minutes on 8 cores in its last run, shared
-  with a gate-level build, above the aim of half an hour. It has not been run to
-  the end on 2 cores. One run of ``.ci/run`` on a clean clone pinned to two
-  cores (``taskset -c 0,1``) passed lint, elab, ``make test COVERAGE=1`` (119
-  items) and ``coverage`` in 93 minutes, with a layout run sharing those
-  cores, and was stopped in ``formal`` when our time ran out. Its CPU records
-  (``python3 dv/tests/cpu_report.py``) give 129 CPU minutes for the test
-  suite. That is 27 for the eight tb_top builds, 24 for the unit benches and
-  75 for the simulations, of which the two e2e cases and their two chained
-  runs take 28. The reducer range proof took 12 CPU minutes in that run.
-  The mutants need about 30 CPU minutes, estimated from the
-  baselines and two rows with ccache, and ``formal`` needs at least 20
-  minutes because ``slot_free`` is a single task. On two free cores CI should
-  therefore have taken between 100 and 120 minutes, at the limit. Since then
-  the acceptance tests (``dv/tests/test_accept.py``, about 59 CPU minutes of
-  simulation and two more tb_top builds), the MAC fold proof and the sampled
-  reducer value proof (about 11 CPU minutes together) joined CI, so on two
-  cores it would now take about 140 to 160 minutes and miss the 120-minute
-  limit. On eight cores it fits.
+- CI does not meet its aim of half an hour. Its last complete run, with the
+  targets one after another, took 63 minutes on 8 cores shared with a
+  gate-level build. We then ran the test suite alone on four cores
+  (``make test COVERAGE=1 JOBS=4`` under ``taskset`` on four cores of an
+  8-core machine that other jobs kept at a load average of 13 to 19). All 157
+  items passed in 118.7 minutes of wall clock and 200 CPU minutes, of which 36
+  went to the builds and 141 to the simulations
+  (``python3 dv/tests/cpu_report.py``). The other jobs took about half of each
+  core, so the suite ran at about 1.7 cores. Its tail was the acceptance runs,
+  which were ranked last, and the three on the lmax3, lmax6 and lmax5 models,
+  then compiled at -O0, took 850, 639 and 308 CPU seconds. The last item
+  started at 112.3 minutes, and the workers stood idle for 32.5 worker-minutes
+  at the end. Run one after another on four free cores, the suite needs at
+  least 50 minutes (its CPU time over four), ``formal`` at least 20 more
+  (``slot_free`` alone, and 29 minutes in an earlier run with ``JOBS=4``) with
+  three cores idle for most of its last task, and the mutants (about 30 CPU
+  minutes) and lint and elab (about 5 CPU minutes) at least 9 more, so CI needed
+  at least about 80 minutes there, and more by each target's idle tail.
+- Since then every model is compiled at -Os, the acceptance runs are ranked by
+  their parameter sets, and ``make ci`` runs lint, elab, ``formal`` and the
+  mutants beside the suite, so that CI is bound mainly by the total CPU time
+  over the cores. With the lmax acceptance runs about seven times shorter at
+  -Os and three -Os builds in place of -O0 ones, that is about 300 CPU
+  minutes (suite about 180, proofs about 88 by the task times in
+  ``dv/formal/README.rst``, mutants 30), or about 75 minutes on four free cores
+  and 40 on eight. These are estimates, not measurements. One run of
+  ``make ci JOBS=4`` on the same four cores was started at the end of our
+  time, at a load average of 11 to 22. Lint and elab passed beside the suite
+  in 2.7 and 2.0 minutes, and after 24 minutes the proofs had reached
+  ``ntt_banks`` while the suite, at its lower priority, was still compiling
+  its first four models. That run had not ended when this was written, so CI
+  has not yet been measured with these changes. On two cores CI would still
+  need about 150 minutes and miss the 120-minute limit.
 - The command-ring proof is of safety only (no entry skipped, repeated or
   recorded out of order). That every pending entry is eventually recorded is
   shown in simulation, not proven.
