@@ -32,12 +32,10 @@ BUILDS = {
     "b8": dict(BUTTERFLIES=8, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256),
 }
 
-# Builds that run one short case are compiled without optimization. At -Os the
-# C++ compile of a 16-butterfly tb_top takes about 320 CPU seconds against 65
-# at -O0, and its one case then runs in 35 s instead of 5. With four
-# butterflies (lmax7) the case runs 95 s at -O0 and nothing is gained.
-UNOPTIMIZED = {"lmax3", "lmax5", "lmax6"}
-NO_OPTIMIZATION = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# Every model is compiled at -Os. At -O0 a 16-butterfly tb_top compiles in 65
+# CPU seconds instead of about 320 but simulates about seven times slower, and
+# since the lmax builds also run an acceptance case at l = L_MAX, that case
+# alone took 308 CPU seconds on the unoptimized lmax5 build.
 
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2"]
 VERILATOR += shlex.split(os.environ.get("SM_VERILATOR_FLAGS", ""))
@@ -71,7 +69,8 @@ def note_cpu(kind, name, cpu, wall):
     """Appends one line to this process's CPU record under BUILD/cpu."""
     folder = BUILD / "cpu"
     folder.mkdir(parents=True, exist_ok=True)
-    record = dict(kind=kind, name=str(name), cpu=round(cpu, 2), wall=round(wall, 2))
+    record = dict(kind=kind, name=str(name), cpu=round(cpu, 2), wall=round(wall, 2),
+                  end=round(time.time(), 1))
     with open(folder / f"{os.getpid()}.jsonl", "a") as handle:
         handle.write(json.dumps(record) + "\n")
 
@@ -93,6 +92,16 @@ def _case_weight(name):
     return size * commands
 
 
+def _shape_weight(build, shape):
+    """Rough simulation cost of an acceptance run, from the shape its case is drawn from."""
+    if "l" in shape:
+        l = max(shape["l"])
+    else:
+        l = (min(BUILDS[build]["L_MAX"], shape.get("l_max", 8)) + 1) / 2
+    size = (1 << max(shape["logn"])) * (l + 1) * ((l + 1) / 2 + 2)
+    return int(size * shape.get("commands", 2))
+
+
 def _weight(item):
     """Sort key that puts model builds first and then the longest runs."""
     name = item.originalname or item.name
@@ -105,6 +114,8 @@ def _weight(item):
     weight = 0
     if "name" in params and (CASE_SPECS / f"{params['name']}.json").exists():
         weight = _case_weight(params["name"])
+    elif "shape" in params:
+        weight = _shape_weight(params["build"], params["shape"])
     elif name in ("test_slverr_column", "test_slverr_last_output_write"):
         weight = _case_weight("mulrelin_l4_d3" if name == "test_slverr_column" else "mulrelin_l1")
     if params.get("build", "default") not in ("default", "narrow"):
@@ -114,10 +125,28 @@ def _weight(item):
     return (2, -weight)
 
 
+def _build_cost(item):
+    """Rough compile time of a model: its butterfly count."""
+    build = item.callspec.params.get("build")
+    return BUILDS[build]["BUTTERFLIES"] if build in BUILDS else 1
+
+
 def pytest_collection_modifyitems(config, items):
     # Long items go first, so that no long run starts when the other
     # workers are about to finish. The order is the same on every worker.
     items.sort(key=_weight)
+
+    # xdist hands each worker two items at the start, so the builds are
+    # paired as largest with smallest. The two 16-butterfly builds then land
+    # on different workers instead of one after the other on the same one.
+    builds = [item for item in items if _weight(item) == (0, 0)]
+    builds.sort(key=_build_cost, reverse=True)
+    paired = []
+    while builds:
+        paired.append(builds.pop(0))
+        if builds:
+            paired.append(builds.pop())
+    items[:len(paired)] = paired
 
 
 def _no_core_dumps():
@@ -175,11 +204,11 @@ def _digest(paths, flags):
     return digest.hexdigest()
 
 
-def verilate(directory, top, file_lists, parameters, patterns, optimize=True):
+def verilate(directory, top, file_lists, parameters, patterns):
     """Builds top into directory once for a given set of sources and flags."""
     directory.mkdir(parents=True, exist_ok=True)
     flags = [f"-G{key}={value}" for key, value in parameters.items()]
-    command = VERILATOR + ([] if optimize else NO_OPTIMIZATION)
+    command = list(VERILATOR)
     command += [arg for name in file_lists for arg in ("-f", name)]
     command += ["--top-module", top, "--Mdir", directory / "obj"] + flags
     stamp = directory / "stamp"
@@ -211,8 +240,7 @@ def bench():
                                         ["rtl/sm_top.f", "rtl/sm_chk.f", "dv/tb/tb.f"],
                                         BUILDS[build],
                                         ("rtl/**/*.v", "rtl/**/*.vh", "rtl/**/*.sv",
-                                         "dv/tb/*.sv", "dv/tb/*.svh"),
-                                        optimize=build not in UNOPTIMIZED)
+                                         "dv/tb/*.sv", "dv/tb/*.svh"))
         return _binaries[build]
 
     return get
