@@ -45,6 +45,8 @@ module sm_axi_mem
   localparam int WORDS = DATA_W / 32;
   localparam longint unsigned PAGE = 4096;
   localparam int MAX_BEATS = 16;
+  localparam longint unsigned LOW_WORDS = 64'd1 << MEM_WORDS_LOG2;
+  localparam int PAGE_WORDS = 1024;
 
   typedef struct {
     int unsigned     seq;
@@ -70,11 +72,18 @@ module sm_axi_mem
     longint unsigned cycle;
   } error_event_t;
 
+  // The low 2^MEM_WORDS_LOG2 words are one array. Above it, 4 KiB pages are
+  // allocated on their first write, so any 40-bit address can be used.
   bit              [31:0] mem                  [(1<<MEM_WORDS_LOG2)];
+  typedef bit [31:0] page_t[PAGE_WORDS];
+  page_t                  high_pages           [longint unsigned];
+  int unsigned            high_page_limit;
+  // pages past the case's words that were loaded or written, zeros included
+  bit                     touched              [longint unsigned];
   // with +addr_high=H every address must carry H in bits 39:32, which are then dropped
   bit                     high_enable;
   bit              [ 7:0] high_bits;
-  // words the case uses, at most 2^MEM_WORDS_LOG2
+  // words the case uses from address 0; a burst past them must hit a touched page
   int unsigned            words_log2;
 
   // timing knobs
@@ -94,6 +103,11 @@ module sm_axi_mem
   int unsigned            err_after;
   int unsigned            err_rd_matches;
   int unsigned            err_wr_matches;
+  logic            [ 1:0] err_wr_resp;
+  // Error bursts wait while err_hold is set. With err_pair set, the first
+  // read beat and the first write response with an error go out together.
+  bit                     err_hold;
+  bit                     err_pair;
 
   // slow write responses
   bit                     bdelay_enable;
@@ -155,6 +169,7 @@ module sm_axi_mem
   initial begin
     longint unsigned value;
     words_log2 = MEM_WORDS_LOG2;
+    if (!$value$plusargs("high_page_limit=%d", high_page_limit)) high_page_limit = 16384;
     if (!$value$plusargs("lat_min=%d", lat_min)) lat_min = 1;
     if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 320;
     if (!$value$plusargs("blat_min=%d", blat_min)) blat_min = 1;
@@ -183,6 +198,10 @@ module sm_axi_mem
     end
     if (!$value$plusargs("err_resp=%d", value)) value = 2;
     err_resp = value[1:0];
+    if (!$value$plusargs("err_wr_resp=%d", value)) value = 64'(err_resp);
+    err_wr_resp = value[1:0];
+    err_hold = 1'b0;
+    err_pair = 1'b0;
     if (!$value$plusargs("err_after=%d", err_after)) err_after = 1;
     if (err_after == 0) err_after = 1;
 
@@ -275,24 +294,79 @@ module sm_axi_mem
 
   // backdoor
   function automatic bit word_in_range(longint unsigned word);
-    return word < (64'd1 << words_log2);
+    return word < (64'd1 << (ADDR_W - 2));
   endfunction
 
   function automatic bit [31:0] peek(longint unsigned byte_addr);
     longint unsigned word;
+    longint unsigned page;
     word = low_addr(byte_addr) >> 2;
+    if (word < LOW_WORDS) return mem[word[MEM_WORDS_LOG2-1:0]];
     if (!word_in_range(word)) return 32'h0;
-    return mem[word[MEM_WORDS_LOG2-1:0]];
+    page = word / PAGE_WORDS;
+    if (!high_pages.exists(page)) return 32'h0;
+    return high_pages[page][word%PAGE_WORDS];
   endfunction
 
   function automatic void poke(longint unsigned byte_addr, bit [31:0] data);
     longint unsigned word;
+    longint unsigned page;
     word = low_addr(byte_addr) >> 2;
-    if (word_in_range(word)) mem[word[MEM_WORDS_LOG2-1:0]] = data;
+    if (word >= (64'd1 << words_log2)) touched[word/PAGE_WORDS] = 1'b1;
+    if (word < LOW_WORDS) begin
+      mem[word[MEM_WORDS_LOG2-1:0]] = data;
+      return;
+    end
+    if (!word_in_range(word)) return;
+    page = word / PAGE_WORDS;
+    if (!high_pages.exists(page)) begin
+      // an untouched page reads zero, so a zero needs no page
+      if (data == 0) return;
+      if (high_pages.num() >= high_page_limit) begin
+        report($sformatf("more than %0d pages above the low memory", high_page_limit));
+        return;
+      end
+      high_pages[page] = '{default: 32'h0};
+    end
+    high_pages[page][word%PAGE_WORDS] = data;
   endfunction
 
+  // $readmemh format with one word per line, at any 40-bit word address
   function automatic void load(string file);
-    $readmemh(file, mem);
+    int fd;
+    string line;
+    string tokens[$];
+    longint unsigned word;
+    longint unsigned value;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      report($sformatf("cannot open %s", file));
+      return;
+    end
+    word = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      split(line, tokens);
+      foreach (tokens[i]) begin
+        if (tokens[i].len() >= 2 && tokens[i].substr(0, 1) == "//") break;
+        if (tokens[i][0] == "@") begin
+          if (!parse_hex(tokens[i].substr(1, tokens[i].len() - 1), word))
+            report($sformatf("%s: bad address %s", file, tokens[i]));
+        end else if (parse_hex(tokens[i], value)) begin
+          poke(word * 4, value[31:0]);
+          word++;
+        end else begin
+          report($sformatf("%s: bad word %s", file, tokens[i]));
+        end
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  // Gives every queued write response in window its earliest slot
+  function automatic void release_responses(window_t window);
+    foreach (b_q[i]) if (burst_overlaps(b_q[i], window)) b_q[i].ready_cycle = cycle;
   endfunction
 
   function automatic void fill(longint unsigned byte_addr, longint unsigned words, bit [31:0] data);
@@ -334,7 +408,10 @@ module sm_axi_mem
       report({burst_text(kind, burst), ": not aligned to the bus width"});
     last = burst.addr + burst_bytes(burst) - 1;
     if (burst.addr / PAGE != last / PAGE) report({burst_text(kind, burst), ": crosses 4 KiB"});
-    if (!word_in_range(last >> 2)) report({burst_text(kind, burst), ": outside the memory"});
+    // writes past the case's words are checked against the writable windows instead
+    if ((last >> 2) >= (64'd1 << words_log2) && !touched.exists((last >> 2) / PAGE_WORDS) &&
+        (kind == "read" || wr_windows.size() == 0))
+      report({burst_text(kind, burst), ": outside the memory"});
   endfunction
 
   function automatic void accept_read(burst_t burst, logic [2:0] size, logic [1:0] burst_type);
@@ -449,7 +526,7 @@ module sm_axi_mem
     burst.resp = RESP_OKAY;
     if (err_wr_enable && burst_overlaps(burst, err_wr_window)) begin
       err_wr_matches++;
-      if (err_wr_matches >= err_after) burst.resp = err_resp;
+      if (err_wr_matches >= err_after) burst.resp = err_wr_resp;
     end
     aw_count++;
     aw_q.push_back(burst);
@@ -496,12 +573,25 @@ module sm_axi_mem
     foreach (queue[i]) begin
       bit older_same_id;
       if (queue[i].ready_cycle > cycle) continue;
+      if (err_hold && queue[i].resp != RESP_OKAY && queue[i].beat == 0) continue;
       older_same_id = 1'b0;
       for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1'b1;
       if (!older_same_id) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  // oldest ready error burst of its ID that has not started, or -1
+  function automatic int pick_error(ref burst_t queue[$]);
+    foreach (queue[i]) begin
+      bit older_same_id;
+      if (queue[i].ready_cycle > cycle || queue[i].resp == RESP_OKAY || queue[i].beat != 0) continue;
+      older_same_id = 1'b0;
+      for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1'b1;
+      if (!older_same_id) return i;
+    end
+    return -1;
   endfunction
 
   function automatic int find_seq(ref burst_t queue[$], input int unsigned seq);
@@ -522,6 +612,14 @@ module sm_axi_mem
     s_axi_rvalid <= 1'b1;
     r_busy = 1'b1;
     r_seq  = burst.seq;
+  endfunction
+
+  function automatic void present_response(int index);
+    s_axi_bid <= ID_W'(b_q[index].id);
+    s_axi_bresp <= b_q[index].resp;
+    s_axi_bvalid <= 1'b1;
+    b_busy = 1'b1;
+    b_seq  = b_q[index].seq;
   endfunction
 
   function automatic bit stall();
@@ -589,6 +687,18 @@ module sm_axi_mem
         r_busy = 1'b0;
         s_axi_rvalid <= 1'b0;
       end
+      if (err_pair && !r_busy && !b_busy) begin
+        int read_index;
+        int write_index;
+        read_index  = pick_error(rd_q);
+        write_index = pick_error(b_q);
+        if (read_index >= 0 && write_index >= 0) begin
+          present_beat(read_index);
+          present_response(write_index);
+          err_pair = 1'b0;
+          err_hold = 1'b0;
+        end
+      end
       if (!r_busy && !stall()) begin
         index = -1;
         if (!interleave) index = find_seq(rd_q, r_seq);
@@ -624,13 +734,7 @@ module sm_axi_mem
       end
       if (!b_busy && !stall()) begin
         index = pick(b_q);
-        if (index >= 0) begin
-          s_axi_bid <= ID_W'(b_q[index].id);
-          s_axi_bresp <= b_q[index].resp;
-          s_axi_bvalid <= 1'b1;
-          b_busy = 1'b1;
-          b_seq  = b_q[index].seq;
-        end
+        if (index >= 0) present_response(index);
       end
 
       // ready stalls

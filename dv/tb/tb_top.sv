@@ -438,13 +438,8 @@ module tb_top
       cs = new(case_dir);
       reason = cs.load();
       if (reason != "") fail(reason);
+      // the memory takes any 40-bit address, so the case size only goes to the log
       words_log2 = cs.get("mem_words_log2", 20);
-      if (words_log2 > MEM_WORDS_LOG2)
-        fail($sformatf(
-             "case needs 2^%0d memory words, the bench holds 2^%0d (set -GMEM_WORDS_LOG2)",
-             words_log2,
-             MEM_WORDS_LOG2
-             ));
       u_mem.words_log2 = int'(words_log2);
       u_mem.wr_windows = cs.wr_windows;
       u_mem.load(cs.path("mem.hex"));
@@ -576,7 +571,7 @@ module tb_top
         bit [31:0] got;
         if (!u_mem.word_in_range(words[i].word))
           fail($sformatf("%s: word 0x%08h is outside the memory", what, words[i].word));
-        got = u_mem.mem[words[i].word[MEM_WORDS_LOG2-1:0]];
+        got = u_mem.peek(words[i].word * 4);
         if (((got ^ words[i].data) & words[i].mask) != 0) begin
           if (mismatches == 0) begin
             first = words[i];

@@ -23,8 +23,11 @@ from smmodel.layout import (CONST_WORDS, DESCRIPTOR_BYTES, ENTRIES, OP_MUL, OP_M
                             prime_entry_words, record_check, set_blocks, workspace_bytes)
 
 DATA_BASE = 0x10000
-BENCH_WORDS_LOG2 = 24
 AXI_ADDR_W = 40
+# words from address 0 that the bench may read without a write first
+CASE_WORDS_LOG2 = 16
+MIB = 1 << 20
+GIB = 1 << 30
 T_MAX = (1 << 17) + 1
 
 # defined bits of the parameter-set words (CFG, T, BASES, CONSTS)
@@ -64,8 +67,9 @@ class Case:
         self.nprng = np.random.default_rng(seed)
         self.limits = limits
         self.shape = shape
-        self.high = shape.get("high", 0)
-        self.cursor = DATA_BASE
+        # placement has its own generator, so the sets and data do not depend on it
+        self.place_rng = random.Random(seed * 7 + 3)
+        self.used = []
         self.regions = []
         self.notes = []
         self.make_sets()
@@ -183,10 +187,26 @@ class Case:
 
     # memory
 
+    def pick_address(self, size, align):
+        """An aligned address below 64 MiB, below 4 GiB, above it, or across a 4 GiB line."""
+        rng = self.place_rng
+        top = 1 << AXI_ADDR_W
+        kind = rng.choice(["low", "mid", "mid", "high", "high", "cross"])
+        if kind == "cross" and align == PAGE and size > PAGE:
+            line = rng.randrange(1, top >> 32) << 32
+            return line - PAGE * rng.randrange(1, size // PAGE)
+        lo, hi = {"low": (DATA_BASE, 64 * MIB), "mid": (64 * MIB, 4 * GIB)}.get(kind, (4 * GIB, top))
+        return rng.randrange(-(-lo // align), (hi - size) // align) * align
+
     def alloc(self, size, align=PAGE):
-        self.cursor = -(-self.cursor // align) * align
-        address = self.cursor
-        self.cursor += -(-size // PAGE) * PAGE
+        size = -(-size // PAGE) * PAGE
+        for _ in range(1000):
+            address = self.pick_address(size, align)
+            if all(address + size <= lo or hi <= address for lo, hi in self.used):
+                break
+        else:
+            raise ValueError("no free place for a region")
+        self.used.append((address, address + size))
         return address
 
     def place(self, values):
@@ -271,10 +291,7 @@ class Case:
                                     max(PAGE, RECORD_BYTES << self.cpl_log2)),
                 ws_base=self.alloc(max(workspace_bytes(ps) for ps in self.sets)),
                 irq_enable=rng.randrange(8))
-        self.mem_end = self.cursor
-        self.words_log2 = max(16, (self.mem_end // 4 - 1).bit_length())
-        if self.words_log2 > BENCH_WORDS_LOG2:
-            raise ValueError("case does not fit the bench memory")
+        self.words_log2 = CASE_WORDS_LOG2
 
     def ring_bases(self, index):
         """Command and completion ring bases that command index sees."""
@@ -284,8 +301,10 @@ class Case:
 
     def move_writes(self):
         move = self.move
-        return [(REG_CMD_BASE_LO, move["cmd_base"]), (REG_CPL_BASE_LO, move["cpl_base"]),
-                (REG_WS_BASE_LO, move["ws_base"]), (REG_IRQ_ENABLE, move["irq_enable"])]
+        writes = self.base_writes(REG_CMD_BASE_LO, REG_CMD_BASE_HI, move["cmd_base"], True)
+        writes += self.base_writes(REG_CPL_BASE_LO, REG_CPL_BASE_HI, move["cpl_base"], True)
+        writes += self.base_writes(REG_WS_BASE_LO, REG_WS_BASE_HI, move["ws_base"], True)
+        return writes + [(REG_IRQ_ENABLE, move["irq_enable"])]
 
     # registers
 
@@ -309,15 +328,20 @@ class Case:
                 writes.append((base + 4 * w, value))
             if garbage:
                 writes += [(base + 4 * w, rng.getrandbits(32)) for w in range(4, 8)]
-        # the bench memory drops address bits 39:32 after checking them against high
-        high = self.high if garbage else 0
-        writes += [(REG_WS_BASE_LO, self.ws_base), (REG_WS_BASE_HI, high)]
-        writes += [(REG_CMD_BASE_LO, self.cmd_base), (REG_CMD_BASE_HI, high),
-                   (REG_CMD_LOG2SIZE, self.cmd_size_field if garbage else self.cmd_log2),
-                   (REG_CPL_BASE_LO, self.cpl_base), (REG_CPL_BASE_HI, high),
-                   (REG_CPL_LOG2SIZE, self.cpl_size_field if garbage else self.cpl_log2)]
+        writes += self.base_writes(REG_WS_BASE_LO, REG_WS_BASE_HI, self.ws_base, garbage)
+        writes += self.base_writes(REG_CMD_BASE_LO, REG_CMD_BASE_HI, self.cmd_base, garbage)
+        writes.append((REG_CMD_LOG2SIZE, self.cmd_size_field if garbage else self.cmd_log2))
+        writes += self.base_writes(REG_CPL_BASE_LO, REG_CPL_BASE_HI, self.cpl_base, garbage)
+        writes.append((REG_CPL_LOG2SIZE, self.cpl_size_field if garbage else self.cpl_log2))
         writes += [(REG_IRQ_ENABLE, self.irq_enable), (REG_CTRL, 1)]
         return writes
+
+    def base_writes(self, low, high, address, garbage):
+        """A *_BASE_HI register keeps bits AXI_ADDR_W-1:32, so the host may write more."""
+        upper = address >> 32
+        if garbage:
+            upper |= self.rng.getrandbits(32) << (AXI_ADDR_W - 32) & 0xFFFF_FFFF
+        return [(low, address & 0xFFFF_FFFF), (high, upper)]
 
     def descriptor(self, command, garbage):
         words = descriptor_words(command["opcode"], self.slots[command["set"]], command["tag"],
@@ -326,7 +350,6 @@ class Case:
             rng = self.rng
             # address bits above AXI_ADDR_W and the reserved bytes are ignored
             for field in range(4):
-                words[3 + 2 * field] |= self.high
                 words[3 + 2 * field] |= rng.getrandbits(32) << (AXI_ADDR_W - 32) & 0xFFFF_FFFF
             for w in range(10, 16):
                 words[w] = rng.getrandbits(32)
@@ -340,6 +363,9 @@ class Case:
     def run(self, out_dir):
         out = pathlib.Path(out_dir)
         out.mkdir(parents=True, exist_ok=True)
+        # the model gets exactly what the bench gets, reserved bits and all
+        descriptors = {c["index"]: self.descriptor(c, garbage=True) for c in self.commands}
+        registers = self.register_writes(garbage=True)
         machine = Machine(1 << self.words_log2, logn_max=self.limits["LOGN_MAX"],
                           l_max=self.limits["L_MAX"])
         for address, values in self.regions:
@@ -347,8 +373,8 @@ class Case:
         for command in self.commands:
             machine.write_words(self.ring_bases(command["index"])[0]
                                 + DESCRIPTOR_BYTES * command["index"],
-                                self.descriptor(command, garbage=False))
-        for offset, value in self.register_writes(garbage=False):
+                                descriptors[command["index"]])
+        for offset, value in registers:
             machine.write_reg(offset, value)
 
         ops = []
@@ -359,7 +385,9 @@ class Case:
                 for offset, value in self.move_writes():
                     machine.write_reg(offset, value)
                     ops.append(f"reg {offset:x} {value:x}")
-            machine.write_reg(REG_CMD_TAIL, tail)
+            # upper bits of a written index are ignored
+            doorbell = tail | self.rng.getrandbits(32 - self.cmd_log2) << self.cmd_log2
+            machine.write_reg(REG_CMD_TAIL, doorbell & 0xFFFF_FFFF)
             if machine.records != tail:
                 raise ValueError("the model did not complete every command")
             lines = []
@@ -374,8 +402,6 @@ class Case:
                           for i, w in enumerate(words)]
                 data, masks = record_check(command["tag"], command["index"], status)
                 lines += [(record // 4 + i, d, m) for i, (d, m) in enumerate(zip(data, masks))]
-            # upper bits of a written index are ignored
-            doorbell = tail | self.rng.getrandbits(32 - self.cmd_log2) << self.cmd_log2
             ops += [f"submit {doorbell & 0xFFFF_FFFF:x}", f"wait {tail}",
                     f"check check{number}.hex"]
             checks[f"check{number}.hex"] = lines
@@ -386,14 +412,14 @@ class Case:
         for command in self.commands:
             base = self.ring_bases(command["index"])[0]
             image.append((base + DESCRIPTOR_BYTES * command["index"],
-                          np.array(self.descriptor(command, garbage=True), dtype=np.uint64)))
+                          np.array(descriptors[command["index"]], dtype=np.uint64)))
         image.sort(key=lambda region: region[0])
         with open(out / "mem.hex", "w") as handle:
             for address, values in image:
                 handle.write(f"@{address // 4:x}\n")
                 handle.write("".join(f"{int(v):08x}\n" for v in values))
         with open(out / "regs.hex", "w") as handle:
-            for offset, value in self.register_writes(garbage=True):
+            for offset, value in registers:
                 handle.write(f"{offset:04x} {value & 0xFFFF_FFFF:08x}\n")
         (out / "ops.txt").write_text("\n".join(ops) + "\n")
         for name, lines in checks.items():
@@ -439,7 +465,7 @@ class Case:
                            set=c["set"], square=c["a"] == c["b"], edge=c["edge"])
                       for c in self.commands],
             cmd_log2=self.cmd_log2, cpl_log2=self.cpl_log2, cmd_field=self.cmd_size_field,
-            cpl_field=self.cpl_size_field, cmd_base=hex(self.cmd_base), high=hex(self.high),
+            cpl_field=self.cpl_size_field, cmd_base=hex(self.cmd_base), ws_base=hex(self.ws_base),
             cpl_base=hex(self.cpl_base), irq_enable=self.irq_enable, tails=self.tails,
             move={k: hex(v) for k, v in self.move.items()} if self.move else None,
             const_top=self.const_top)

@@ -12,13 +12,23 @@ from .layout import (BLOCK_HEADER, CONST_WORDS, DESCRIPTOR_BYTES, ENTRIES, OP_MU
 STATUS_DONE = 0
 STATUS_BAD_PARAM = 2
 LOGN_MIN = 12
+AXI_ADDR_W = 40
+RING_LOG2_MAX = 12
+PAGE_WORDS = PAGE // 4
 
 
 class Machine:
-    """Registers and a flat word memory; commands run when the tail is written."""
+    """Registers and a word memory; commands run when the tail is written.
 
-    def __init__(self, mem_words, logn_max=14, l_max=8, trace_workspace=False):
+    The first mem_words words are one array, and 4 KiB pages above them are
+    made on first write, so any AXI_ADDR_W-bit address can be used.
+    """
+
+    def __init__(self, mem_words, logn_max=14, l_max=8, trace_workspace=False,
+                 addr_w=AXI_ADDR_W):
         self.mem = np.zeros(mem_words, dtype=np.uint32)
+        self.pages = {}
+        self.addr_mask = (1 << addr_w) - 1
         self.regs = {}
         self.logn_max = logn_max
         self.l_max = l_max
@@ -41,7 +51,11 @@ class Machine:
         return self.regs.get(offset, 0)
 
     def address(self, low, high):
-        return self.reg(low) | self.reg(high) << 32
+        return (self.reg(low) | self.reg(high) << 32) & self.addr_mask
+
+    def ring_size(self, offset):
+        """A size field above 12 acts as 12."""
+        return 1 << min(self.reg(offset) & 0xF, RING_LOG2_MAX)
 
     def const_word(self, index):
         return self.reg(REG_CONST + 4 * index)
@@ -52,14 +66,34 @@ class Machine:
 
     # memory
 
+    def spans(self, start, count):
+        """(array, first index, offset into the request, length) pieces of a word range."""
+        low = len(self.mem)
+        done = 0
+        while done < count:
+            word = start + done
+            if word < low:
+                length = min(count - done, low - word)
+                yield self.mem, word, done, length, None
+            else:
+                page, offset = divmod(word, PAGE_WORDS)
+                length = min(count - done, PAGE_WORDS - offset)
+                yield self.pages.get(page), offset, done, length, page
+            done += length
+
     def read_words(self, byte_address, count):
-        start = byte_address // 4
-        return self.mem[start:start + count].astype(np.uint64)
+        result = np.zeros(count, dtype=np.uint64)
+        for array, first, done, length, _ in self.spans(byte_address // 4, count):
+            if array is not None:
+                result[done:done + length] = array[first:first + length]
+        return result
 
     def write_words(self, byte_address, values):
-        start = byte_address // 4
-        values = np.asarray(values, dtype=np.uint64).ravel()
-        self.mem[start:start + len(values)] = values.astype(np.uint32)
+        values = np.asarray(values, dtype=np.uint64).ravel().astype(np.uint32)
+        for array, first, done, length, page in self.spans(byte_address // 4, len(values)):
+            if array is None:
+                array = self.pages[page] = np.zeros(PAGE_WORDS, dtype=np.uint32)
+            array[first:first + length] = values[done:done + length]
 
     def read_limbs(self, byte_address, count, n):
         return self.read_words(byte_address, count * n).reshape(count, n)
@@ -67,7 +101,7 @@ class Machine:
     # command ring
 
     def run(self):
-        size = 1 << (self.reg(REG_CMD_LOG2SIZE) & 0xF)
+        size = self.ring_size(REG_CMD_LOG2SIZE)
         tail = self.reg(REG_CMD_TAIL) % size
         while self.head != tail and not self.halted:
             self.step(self.head)
@@ -83,7 +117,8 @@ class Machine:
         opcode = words[0] & 0xFF
         pset = (words[0] >> 8) & 0x7
         tag = words[1]
-        addrs = [words[2 + 2 * i] | words[3 + 2 * i] << 32 for i in range(4)]
+        # address bits above AXI_ADDR_W are ignored
+        addrs = [(words[2 + 2 * i] | words[3 + 2 * i] << 32) & self.addr_mask for i in range(4)]
         view = self.validate(opcode, pset, addrs)
         if view is None:
             self.record(tag, index, STATUS_BAD_PARAM)
@@ -112,7 +147,7 @@ class Machine:
         self.record(tag, index, STATUS_DONE)
 
     def record(self, tag, index, status):
-        size = 1 << (self.reg(REG_CPL_LOG2SIZE) & 0xF)
+        size = self.ring_size(REG_CPL_LOG2SIZE)
         base = self.address(REG_CPL_BASE_LO, REG_CPL_BASE_HI) + RECORD_BYTES * self.cpl_tail
         self.write_words(base, [tag, index | status << 16, 0, 0, 0, 0, 0, 0])
         self.cpl_tail = (self.cpl_tail + 1) % size
