@@ -31,6 +31,10 @@ module sm_axil_master #(
   int unsigned              ready_delay_max;
   // random write strobes, which the block must ignore
   bit                       strobe_random;
+  // while set, a write that has its response waiting keeps BREADY low
+  bit                       hold_b;
+  // a write_and_read call is running
+  bit                       pair_busy;
   bit                       verbose;
 
   int unsigned              error_count;
@@ -67,6 +71,8 @@ module sm_axil_master #(
     error_count = 0;
     first_error = "";
     busy = 1'b0;
+    hold_b = 1'b0;
+    pair_busy = 1'b0;
     if (!$value$plusargs("axil_skew_pct=%d", skew_pct)) skew_pct = 30;
     if (!$value$plusargs("axil_ready_delay=%d", ready_delay_max)) ready_delay_max = 2;
     strobe_random = $test$plusargs("axil_strobe_random") != 0;
@@ -167,7 +173,7 @@ module sm_axil_master #(
         end else begin
           if (!addr_done && !m_axil_awvalid && waited >= aw_delay) m_axil_awvalid <= 1'b1;
           if (!data_done && !m_axil_wvalid && waited >= w_delay) m_axil_wvalid <= 1'b1;
-          if (addr_done && data_done) begin
+          if (addr_done && data_done && !hold_b) begin
             if (ready_delay == 0) m_axil_bready <= 1'b1;
             else ready_delay--;
           end
@@ -199,7 +205,7 @@ module sm_axil_master #(
   // Call right after a rising edge.
   task automatic write(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
                        input logic [1:0] expect_resp);
-    while (busy) @(posedge clk);
+    while (busy || pair_busy) @(posedge clk);
     start(1'b1, addr, data);
     while (busy) @(posedge clk);
     if (!aborted && op_resp !== expect_resp)
@@ -209,11 +215,89 @@ module sm_axil_master #(
 
   task automatic read(input logic [ADDR_W-1:0] addr, output logic [31:0] data,
                       output logic [1:0] resp);
-    while (busy) @(posedge clk);
+    while (busy || pair_busy) @(posedge clk);
     start(1'b0, addr, 32'h0);
     while (busy) @(posedge clk);
     data = op_data;
     resp = op_resp;
+  endtask
+
+  // A write and a read presented in the same cycle, with both response
+  // readys high from the start. Returns the cycles, counted from the first
+  // valid, in which AW, W and AR were taken.
+  task automatic write_and_read(input logic [ADDR_W-1:0] write_addr, input logic [31:0] write_data,
+                                input logic [ADDR_W-1:0] read_addr, output logic [31:0] read_data,
+                                output logic [1:0] write_resp, output logic [1:0] read_resp,
+                                output int unsigned aw_cycle, output int unsigned w_cycle,
+                                output int unsigned ar_cycle);
+    bit aw_taken;
+    bit w_taken;
+    bit ar_taken;
+    bit b_taken;
+    bit r_taken;
+    int unsigned count;
+    while (busy || pair_busy) @(posedge clk);
+    pair_busy = 1'b1;
+    aborted = 1'b0;
+    m_axil_awaddr <= write_addr;
+    m_axil_wdata <= write_data;
+    m_axil_wstrb <= 4'hF;
+    m_axil_araddr <= read_addr;
+    m_axil_awvalid <= 1'b1;
+    m_axil_wvalid <= 1'b1;
+    m_axil_arvalid <= 1'b1;
+    m_axil_bready <= 1'b1;
+    m_axil_rready <= 1'b1;
+    aw_taken = 1'b0;
+    w_taken = 1'b0;
+    ar_taken = 1'b0;
+    b_taken = 1'b0;
+    r_taken = 1'b0;
+    count = 0;
+    while (!(b_taken && r_taken)) begin
+      @(posedge clk);
+      if (!rst_n) begin
+        drop_all();
+        aborted = 1'b1;
+        break;
+      end
+      if (m_axil_awvalid && m_axil_awready) begin
+        m_axil_awvalid <= 1'b0;
+        aw_taken = 1'b1;
+        aw_cycle = count;
+      end
+      if (m_axil_wvalid && m_axil_wready) begin
+        m_axil_wvalid <= 1'b0;
+        w_taken = 1'b1;
+        w_cycle = count;
+      end
+      if (m_axil_arvalid && m_axil_arready) begin
+        m_axil_arvalid <= 1'b0;
+        ar_taken = 1'b1;
+        ar_cycle = count;
+      end
+      if (m_axil_bvalid && m_axil_bready) begin
+        if (!(aw_taken && w_taken)) report("write response before its address and data");
+        write_resp = m_axil_bresp;
+        m_axil_bready <= 1'b0;
+        b_taken = 1'b1;
+      end
+      if (m_axil_rvalid && m_axil_rready) begin
+        if (!ar_taken) report("read data before its address");
+        read_data = m_axil_rdata;
+        read_resp = m_axil_rresp;
+        m_axil_rready <= 1'b0;
+        r_taken = 1'b1;
+      end
+      count++;
+      if (count > TIMEOUT_CYCLES) begin
+        report($sformatf("write 0x%04h with read 0x%04h got no response in %0d cycles", write_addr,
+                         read_addr, TIMEOUT_CYCLES));
+        drop_all();
+        break;
+      end
+    end
+    pair_busy = 1'b0;
   endtask
 
 endmodule

@@ -237,3 +237,576 @@ task test_fatal_after_command();
   compare_words(expected, "output of the command after FATAL_CLEAR");
   finish_case();
 endtask
+
+// Every register of the map at its reset value, the rings empty and no set valid
+task expect_reset_state(string what);
+  reg_step_t steps[$];
+  int unsigned zero_regs[$];
+  bit [31:0] build;
+  if (irq !== 1'b0) fail({what, ": irq high after reset"});
+  build = 32'(BUTTERFLIES) | 32'(LOGN_MAX) << 8 | 32'(L_MAX) << 12 | 32'(AXI_DATA_W / 8) << 16;
+  steps.push_back(step_expect(REG_ID, ID_VALUE));
+  steps.push_back(step_expect(REG_BUILD, build, 32'h00FF_FFFF));
+  zero_regs = '{
+      REG_CTRL,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_ERR_INFO,
+      REG_ERR_ADDR_LO,
+      REG_ERR_ADDR_HI,
+      REG_CMD_BASE_LO,
+      REG_CMD_BASE_HI,
+      REG_CMD_LOG2SIZE,
+      REG_CMD_TAIL,
+      REG_CMD_HEAD,
+      REG_CPL_BASE_LO,
+      REG_CPL_BASE_HI,
+      REG_CPL_LOG2SIZE,
+      REG_CPL_HEAD,
+      REG_CPL_TAIL,
+      REG_WS_BASE_LO,
+      REG_WS_BASE_HI
+  };
+  foreach (zero_regs[i]) steps.push_back(step_expect(zero_regs[i], 32'h0));
+  for (int unsigned s = 0; s < 8; s++)
+    for (int unsigned w = 0; w < 8; w++)
+      steps.push_back(step_expect(REG_SET + SET_STRIDE * s + 4 * w, 32'h0));
+  reg_script(steps, what);
+endtask
+
+// A reset while the ring is halted (+stop=halted) or fatal (+stop=fatal),
+// with a second command queued behind the stop. After the reset every
+// register reads its reset value and nothing is fetched. The host then sets
+// the engine up again, and the case's first command runs bit-exact from ring
+// entry 0.
+task test_reset_while_stopped();
+  reg_step_t steps[$];
+  desc_t desc;
+  desc_t first;
+  set_t set;
+  check_word_t expected[$];
+  string stop;
+  bit [31:0] status;
+  int unsigned spare;
+  longint unsigned start;
+  need_case();
+  if (!$value$plusargs("stop=%s", stop)) stop = "halted";
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  first = desc;
+  first.tag = desc.tag ^ 32'h0010_0000;
+
+  if (stop == "halted") begin
+    // a command on an empty set halts the ring
+    spare = 8;
+    for (int unsigned s = 0; s < 8; s++)
+      if (spare == 8 && shadow_value(REG_SET + SET_STRIDE * s) == 0) spare = s;
+    if (spare == 8) fail("reset_while_stopped: every parameter set is in use");
+    first.op[10:8] = spare[2:0];
+  end else if (stop == "fatal") begin
+    u_mem.err_wr_enable = 1'b1;
+    u_mem.err_wr_window.lo = cpl_base;
+    u_mem.err_wr_window.hi = cpl_base + RECORD_BYTES;
+    u_mem.err_wr_matches = 0;
+    u_mem.err_after = 1;
+  end else begin
+    fail({"reset_while_stopped: unknown +stop=", stop});
+  end
+  write_desc(0, first);
+  write_desc(1, desc);
+  u_mem.clear_counters();
+  submit(2);
+
+  start = cycle;
+  forever begin
+    reg_read(REG_STATUS, status);
+    if (stop == "halted" && status[2]) break;
+    if (stop == "fatal" && status[3]) break;
+    if (cycle - start > timeout_cycles) fail({"reset_while_stopped: ring not ", stop});
+    repeat (64) @(posedge clk);
+  end
+  if (stop == "halted") begin
+    expect_record(0, first.tag, RECORD_BAD_PARAM, 32'h0, 64'h0, "command on an empty set");
+    steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));
+    steps.push_back(step_expect(REG_CMD_HEAD, 32'h1));
+  end else begin
+    steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_FATAL, 32'hF));
+    steps.push_back(step_expect(REG_CMD_HEAD, 32'h0));
+  end
+  steps.push_back(step_expect(REG_CMD_TAIL, 32'h2));
+  reg_script(steps, {"ring ", stop, " before reset"});
+  repeat ($urandom_range(300, 1)) @(posedge clk);
+
+  // reset with the engine stopped
+  apply_reset($urandom_range(20, 1));
+  u_mem.err_wr_enable = 1'b0;
+  if (u_mem.outstanding() != 0) fail({"memory kept bursts over reset: ", u_mem.outstanding_text()});
+  expect_reset_state({"reset while ", stop});
+  u_mem.clear_counters();
+  expect_no_fetch(2000, 0, {"after a reset while ", stop});
+
+  // set up again and run the case's first command from entry 0
+  program_case();
+  desc.tag = desc.tag ^ 32'h0020_0000;
+  write_desc(0, desc);
+  u_mem.fill(cpl_base, RECORD_BYTES / 4, 32'hA5A5_A5A5);
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+  expected_tags.push_back(desc.tag);
+  submit(1);
+  wait_records(1, timeout_cycles);
+  expect_record(0, desc.tag, RECORD_DONE, 32'h0, 64'h0, {"first command after a reset while ", stop});
+  compare_words(expected, {"output after a reset while ", stop});
+  finish_case();
+endtask
+
+// A write and a read presented to the register slave in the same cycle. The
+// specification does not say which value a read of the register being
+// written returns, so either is accepted and counted. Both must complete
+// with OKAY, the written value must stick, and a read of another register
+// must return that register's value.
+task test_axil_write_read_same_cycle();
+  reg_step_t steps[$];
+  int unsigned addrs[$];
+  bit [31:0] masks[$];
+  int unsigned old_count;
+  int unsigned new_count;
+  int unsigned same_cycle;
+  int unsigned same_old;
+  int unsigned same_new;
+  setup_plain_engine();
+  steps.push_back(step_write(REG_CTRL, 32'h0));
+  reg_script(steps, "engine disabled");
+  // writable registers and the bits each keeps
+  addrs = '{
+      REG_IRQ_ENABLE,
+      REG_CMD_BASE_LO,
+      REG_CMD_BASE_HI,
+      REG_CPL_HEAD,
+      REG_WS_BASE_LO,
+      REG_SET + 2 * SET_STRIDE + 4,
+      REG_SET + 6 * SET_STRIDE + 8,
+      REG_PRIME + 9 * PRIME_STRIDE + 8,
+      REG_CONST + 4 * 77,
+      REG_CONST + 4 * 8190,
+      REG_CTRL
+  };
+  masks = '{
+      32'h7,
+      32'hFFFF_FFC0,
+      32'h0000_00FF,
+      32'h0000_000F,
+      32'hFFFF_F000,
+      32'h0003_FFFF,
+      32'h001F_1F1F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_0000
+  };
+  old_count = 0;
+  new_count = 0;
+  same_cycle = 0;
+  same_old = 0;
+  same_new = 0;
+  for (int round = 0; round < 8; round++) begin
+    foreach (addrs[i]) begin
+      bit [31:0] previous;
+      bit [31:0] value;
+      bit [31:0] data;
+      bit [ 1:0] write_resp;
+      bit [ 1:0] read_resp;
+      int unsigned aw_cycle;
+      int unsigned w_cycle;
+      int unsigned ar_cycle;
+      int unsigned other;
+      reg_read(addrs[i], previous);
+      value = $urandom & masks[i];
+      // the same register, then a different one
+      for (int pass = 0; pass < 2; pass++) begin
+        other = pass == 0 ? addrs[i] : addrs[(i+1+$urandom_range(addrs.size()-2))%addrs.size()];
+        if (pass == 1) begin
+          reg_read(addrs[i], previous);
+          reg_read(other, data);
+          value = $urandom & masks[i];
+          previous = data;
+        end
+        repeat ($urandom_range(3, 0)) @(posedge clk);
+        u_axil.write_and_read(addrs[i][15:0], value, other[15:0], data, write_resp, read_resp,
+                              aw_cycle, w_cycle, ar_cycle);
+        if (u_axil.error_count != 0) fail({"axil: ", u_axil.first_error});
+        if (write_resp != RESP_OKAY || read_resp != RESP_OKAY)
+          fail($sformatf("write 0x%04h with read 0x%04h: responses %0d and %0d", addrs[i], other,
+                         write_resp, read_resp));
+        if (aw_cycle == ar_cycle && w_cycle == ar_cycle) same_cycle++;
+        shadow[addrs[i]] = value;
+        if (pass == 0) begin
+          if (data == previous) old_count++;
+          else if (data == value) new_count++;
+          if (aw_cycle == ar_cycle && w_cycle == ar_cycle && data == previous) same_old++;
+          if (aw_cycle == ar_cycle && w_cycle == ar_cycle && data == value) same_new++;
+          if (data != previous && data != value)
+            fail($sformatf(
+                 "read of 0x%04h written in the same cycle returned 0x%08h, old 0x%08h, new 0x%08h",
+                 addrs[i],
+                 data,
+                 previous,
+                 value
+                 ));
+        end else if (data != previous) begin
+          fail($sformatf("read of 0x%04h during a write of 0x%04h returned 0x%08h, expected 0x%08h",
+                         other, addrs[i], data, previous));
+        end
+        steps.push_back(step_expect(addrs[i], value));
+        reg_script(steps, "value written in the same cycle as a read");
+      end
+    end
+  end
+  $display("[%0t] TB write_read_same_cycle: read of the written register gave the old value %0d and the new %0d times, %0d pairs taken in one cycle (%0d old, %0d new among those of one register)",
+           $time, old_count, new_count, same_cycle, same_old, same_new);
+  steps.push_back(step_expect(REG_STATUS, 32'h0, 32'hF));
+  reg_script(steps, "idle after the accesses");
+  if (u_mem.ar_count != 0 || u_mem.aw_count != 0) fail("memory traffic without a command");
+endtask
+
+// One record completion against a write of one to its IRQ_STATUS bit. The
+// record's write response is held in the memory and the register write's
+// response waits with BREADY low. The first is let go after sample 9 of the
+// loop below, the second after sample clear_at - 1. Samples irq each cycle with only the bit enabled.
+// Returns the cycle of the register write handshake, the first cycle irq was
+// high (-1 if never) and the bit read afterwards.
+task w1c_race(bit [31:0] bit_mask, int unsigned clear_at, output int handshake,
+              output int rise, output bit final_bit, output bit irq_at_handshake,
+              output bit irq_after_handshake);
+  reg_step_t steps[$];
+  desc_t desc;
+  bit [31:0] value;
+  bit samples[$];
+  longint unsigned start;
+  steps.push_back(step_write(REG_IRQ_STATUS, 32'h7));
+  steps.push_back(step_write(REG_IRQ_ENABLE, bit_mask));
+  reg_script(steps, "w1c_race setup");
+  desc = plain_desc(32'h0000_0100, 32'hB000_0000 + records_seen);
+  write_desc(cmd_tail, desc);
+  expected_tags.push_back(desc.tag);
+  u_mem.bdelay_enable = 1'b1;
+  u_mem.bdelay_window = u_mem.cpl_ring;
+  u_mem.bdelay_cycles = 1000000;
+  u_mem.clear_counters();
+  submit((cmd_tail + 1) & (cmd_size - 1));
+  if (records_seen != 0) begin
+    reg_write(REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+    halt_seen = 1'b0;
+  end
+
+  // the record is written and its response held
+  start = cycle;
+  while (u_mem.b_q.size() == 0 || u_mem.aw_cpl_count == 0) begin
+    @(posedge clk);
+    if (cycle - start > 100000) fail("w1c_race: no record write");
+  end
+  repeat (20) @(posedge clk);
+  if (irq !== 1'b0) fail("w1c_race: irq high before the record's write response");
+
+  // the register write waits for its response
+  u_axil.ready_delay_max = 0;
+  u_axil.hold_b = 1'b1;
+  fork
+    u_axil.write(16'(REG_IRQ_STATUS), bit_mask, RESP_OKAY);
+  join_none
+  start = cycle;
+  while (!(u_axil.addr_done && u_axil.data_done && s_axil_bvalid)) begin
+    @(posedge clk);
+    if (cycle - start > 1000) fail("w1c_race: no write response to hold");
+  end
+
+  // let both go, sampling every cycle
+  handshake = -1;
+  rise = -1;
+  for (int c = 0; c < 320; c++) begin
+    @(posedge clk);
+    samples.push_back(irq);
+    if (irq === 1'b1 && rise < 0) rise = c;
+    if (s_axil_bvalid && s_axil_bready) handshake = c;
+    if (c + 1 == int'(clear_at)) u_axil.hold_b = 1'b0;
+    if (c + 1 == 10) begin
+      u_mem.release_responses(u_mem.cpl_ring);
+      u_mem.bdelay_enable = 1'b0;
+    end
+  end
+  while (u_axil.busy) @(posedge clk);
+  if (u_axil.error_count != 0) fail({"axil: ", u_axil.first_error});
+  if (handshake < 0) fail("w1c_race: the register write got no response");
+  irq_at_handshake = samples[handshake];
+  irq_after_handshake = samples[handshake+1];
+  reg_read(REG_IRQ_STATUS, value);
+  final_bit = (value & bit_mask) != 0;
+  reg_read(REG_CPL_TAIL, value);
+  if (value != ((cpl_seen + 1) & (cpl_size - 1))) fail("w1c_race: CPL_TAIL did not advance");
+  inspect_record(cpl_seen);
+  records_seen++;
+  cpl_seen = value;
+  reg_write(REG_CPL_HEAD, cpl_seen);
+  halt_seen = 1'b0;
+endtask
+
+// A status bit set by the block in the same cycle as the host's write of one
+// to it stays set. Each record completion sets IRQ_STATUS.RECORD and, for a
+// record that is not DONE, IRQ_STATUS.HALT. The write of one to the bit is
+// moved across the cycle of the set, one cycle at a time. irq shows the bit,
+// because only that bit is enabled and irq is high while IRQ_STATUS &
+// IRQ_ENABLE is not zero.
+task test_w1c_same_cycle();
+  bit [31:0] bit_masks[2];
+  int handshake;
+  int rise;
+  int rise_calibrated;
+  int delay;
+  bit final_bit;
+  bit irq_at;
+  bit irq_after;
+  int unsigned coincident;
+  setup_plain_engine();
+  u_mem.stall_pct = 0;
+  auto_consume = 1'b0;
+  bit_masks = '{IRQ_RECORD, IRQ_HALT};
+  coincident = 0;
+  foreach (bit_masks[b]) begin
+    // late clear: the set is seen first, then the clear one cycle after the handshake
+    w1c_race(bit_masks[b], 200, handshake, rise, final_bit, irq_at, irq_after);
+    if (rise < 0) fail($sformatf("IRQ_STATUS 0x%0h never set by a record", bit_masks[b]));
+    if (!irq_at || irq_after || final_bit)
+      fail($sformatf(
+           "IRQ_STATUS 0x%0h, clear alone: irq %0b at the handshake, %0b the cycle after, bit %0b at the end",
+           bit_masks[b],
+           irq_at,
+           irq_after,
+           final_bit
+           ));
+    rise_calibrated = rise;
+    delay = handshake - 199;
+    $display("[%0t] TB w1c 0x%0h: set seen %0d cycles after the response release, BREADY handshake %0d cycles after its release",
+             $time, bit_masks[b], rise - 10, delay);
+
+    // handshake from four cycles before the set to three after
+    for (int offset = -4; offset <= 3; offset++) begin
+      int clear_at;
+      clear_at = rise_calibrated + offset - delay;
+      if (clear_at < 1) continue;
+      w1c_race(bit_masks[b], clear_at, handshake, rise, final_bit, irq_at, irq_after);
+      $display("[%0t] TB w1c 0x%0h: handshake %0d, set seen %0d, bit %0b at the end", $time,
+               bit_masks[b], handshake, rise, final_bit);
+      if (rise < 0 && !final_bit)
+        fail($sformatf(
+             "IRQ_STATUS 0x%0h lost: a record was written but the bit was never seen and reads clear (write of one handshake at %0d)",
+             bit_masks[b],
+             handshake
+             ));
+      if (irq_at && final_bit)
+        fail($sformatf("IRQ_STATUS 0x%0h set before the write of one and still set after it",
+                       bit_masks[b]));
+      if (!irq_at && !final_bit)
+        fail($sformatf(
+             "IRQ_STATUS 0x%0h set at %0d, in or after the cycle the write of one at %0d took effect, and cleared",
+             bit_masks[b],
+             rise,
+             handshake
+             ));
+      if (rise == handshake + 1) coincident++;
+    end
+  end
+  $display("[%0t] TB w1c_same_cycle: %0d sets in the cycle the write of one took effect", $time,
+           coincident);
+  if (coincident < 2) fail("w1c_same_cycle: a set never met the write of one in its cycle");
+  reg_write(REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+  auto_consume = 1'b1;
+  finish_case();
+endtask
+
+// A read error and a write error taken in the same cycle, as the first
+// errors of a command: ERR_INFO, ERR_ADDR and the record must name the read.
+// The memory holds the first failing write response and the first failing
+// read beat after arming, then sends both in one cycle. The write error is
+// DECERR and the read error SLVERR, so the two cannot be confused. The same
+// command then runs again bit-exact.
+task test_rw_error_same_cycle();
+  reg_step_t steps[$];
+  desc_t desc;
+  set_t set;
+  check_word_t expected[$];
+  window_t everything;
+  bit [31:0] info;
+  int unsigned arm_after;
+  longint unsigned start;
+  longint unsigned read_addr;
+  need_case();
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  everything.lo = 0;
+  everything.hi = ADDR_MASK + 1;
+  u_mem.err_resp = RESP_SLVERR;
+  u_mem.err_wr_resp = RESP_DECERR;
+  u_mem.err_after = 1;
+  u_mem.err_hold = 1'b1;
+  u_mem.clear_counters();
+  u_mem.watch_enable = 1'b1;
+  u_mem.watch_window.lo = desc.addr_out;
+  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  expected_tags.push_back(desc.tag);
+  submit(1);
+
+  // arm in mid-command: first a write, then a read
+  if (!$value$plusargs("arm_after=%d", arm_after)) arm_after = $urandom_range(60, 2);
+  start = cycle;
+  while (u_mem.aw_count < arm_after) begin
+    @(posedge clk);
+    if (cycle - start > timeout_cycles) fail("rw_error_same_cycle: too few writes");
+  end
+  u_mem.err_wr_window = everything;
+  u_mem.err_wr_matches = 0;
+  u_mem.err_wr_enable = 1'b1;
+  while (u_mem.err_wr_matches == 0) begin
+    @(posedge clk);
+    if (cycle - start > timeout_cycles) fail("rw_error_same_cycle: no write after arming");
+  end
+  u_mem.err_wr_enable = 1'b0;
+  u_mem.err_rd_window = everything;
+  u_mem.err_rd_matches = 0;
+  u_mem.err_rd_enable = 1'b1;
+  while (u_mem.err_rd_matches == 0) begin
+    @(posedge clk);
+    if (cycle - start > timeout_cycles) fail("rw_error_same_cycle: no read after the failing write");
+  end
+  u_mem.err_rd_enable = 1'b0;
+  u_mem.err_pair = 1'b1;
+  while (u_mem.err_pair) begin
+    @(posedge clk);
+    if (cycle - start > timeout_cycles) fail("rw_error_same_cycle: errors never sent together");
+  end
+  wait_records(1, timeout_cycles);
+
+  if (u_mem.error_events.size() < 2) fail("rw_error_same_cycle: fewer than two error responses");
+  if (u_mem.error_events[0].cycle != u_mem.error_events[1].cycle ||
+      u_mem.error_events[0].write == u_mem.error_events[1].write)
+    fail($sformatf(
+         "rw_error_same_cycle: first errors taken apart, %s at %0d and %s at %0d",
+         u_mem.error_events[0].write ? "write" : "read",
+         u_mem.error_events[0].cycle,
+         u_mem.error_events[1].write ? "write" : "read",
+         u_mem.error_events[1].cycle
+         ));
+  read_addr = u_mem.error_events[0].write ? u_mem.error_events[1].addr :
+      u_mem.error_events[0].addr;
+  $display("[%0t] TB read error at 0x%010h and write error in cycle %0d", $time, read_addr,
+           u_mem.error_events[0].cycle);
+  info = err_info_word(1'b0, RESP_SLVERR);
+  expect_record(0, desc.tag, RECORD_AXI_ERROR, info, read_addr,
+                "read and write error in one cycle");
+  push_err_regs(steps, info, read_addr);
+  steps.push_back(step_expect(REG_STATUS, STATUS_HALTED, 32'hF));
+  reg_script(steps, "after a read and a write error in one cycle");
+
+  // the same command again, now without errors
+  u_mem.watch_enable = 1'b0;
+  u_mem.err_hold = 1'b0;
+  if (cmd_size < 2) fail("command ring too small to repeat the command");
+  desc.tag = desc.tag ^ 32'h8000_0000;
+  write_desc(1, desc);
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'h5A5A_5A5A);
+  expected_tags.push_back(desc.tag);
+  resume();
+  submit(2);
+  wait_records(2, timeout_cycles);
+  expect_record(1, desc.tag, RECORD_DONE, 32'h0, 64'h0, "command after the errors");
+  compare_words(expected, "output after a read and a write error in one cycle");
+  finish_case();
+endtask
+
+// A 4,096-entry command ring and completion ring, each wrapped once. Most
+// entries carry a bad opcode, which costs a fetch, a record and a RESUME,
+// but computing commands sit at both ends of the ring, in the middle and
+// across the wrap, where four run back to back from entry 4,094 to entry 1.
+// Each computing run is checked bit-exact. The size fields are written
+// above 12, which acts as 12.
+task test_ring4096();
+  reg_step_t steps[$];
+  desc_t desc;
+  desc_t bad;
+  set_t set;
+  check_word_t expected[$];
+  longint unsigned cmd_ring;
+  longint unsigned cpl_ring;
+  window_t window;
+  int unsigned total;
+  int unsigned index;
+  int unsigned computed;
+  bit computing[int unsigned];
+  int unsigned computing_entries[$];
+  need_case();
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+
+  // both rings move to fresh places above 4 GiB
+  cmd_ring = 64'h31_2340_0000;
+  cpl_ring = 64'h8A_0F00_0000 - 64'h2_0000;
+  steps.push_back(step_write(REG_CTRL, 32'h0));
+  steps.push_back(step_write(REG_CMD_BASE_LO, cmd_ring[31:0]));
+  steps.push_back(step_write(REG_CMD_BASE_HI, cmd_ring[63:32]));
+  steps.push_back(step_write(REG_CMD_LOG2SIZE, 32'($urandom_range(15, 12))));
+  steps.push_back(step_write(REG_CPL_BASE_LO, cpl_ring[31:0]));
+  steps.push_back(step_write(REG_CPL_BASE_HI, cpl_ring[63:32]));
+  steps.push_back(step_write(REG_CPL_LOG2SIZE, 32'($urandom_range(15, 12))));
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
+  reg_script(steps, "4,096-entry rings");
+  rings_from_shadow();
+  if (cmd_size != 4096 || cpl_size != 4096) fail("ring4096: rings are not 4,096 entries");
+  window.lo = cpl_ring;
+  window.hi = cpl_ring + 4096 * RECORD_BYTES;
+  u_mem.wr_windows.push_back(window);
+
+  total = 4096 + 2;
+  computing_entries = '{0, 1, 2047, 2048, 4094, 4095, 4096, 4097};
+  foreach (computing_entries[i]) computing[computing_entries[i]] = 1'b1;
+  bad = desc;
+  bad.op[7:0] = 8'h0;
+  index = 0;
+  computed = 0;
+  while (index < total) begin
+    int unsigned count;
+    count = 1;
+    if (computing.exists(index))
+      while (index + count < total && computing.exists(index + count)) count++;
+    for (int unsigned i = index; i < index + count; i++) begin
+      desc_t entry;
+      entry = computing.exists(index) ? desc : bad;
+      entry.tag = 32'hD000_0000 + i;
+      write_desc(i % 4096, entry);
+      expected_tags.push_back(entry.tag);
+    end
+    if (computing.exists(index)) u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+    submit((index + count) % 4096);
+    if (index != 0 && !computing.exists(index - 1)) resume();
+    wait_records(index + count, timeout_cycles * count);
+    if (computing.exists(index)) begin
+      for (int unsigned i = index; i < index + count; i++)
+        expect_record(i % 4096, 32'hD000_0000 + i, RECORD_DONE, 32'h0, 64'h0, "ring4096");
+      compare_words(expected, $sformatf("ring4096 output of entries %0d to %0d", index % 4096,
+                                        (index + count - 1) % 4096));
+      computed += count;
+    end else begin
+      expect_record(index % 4096, 32'hD000_0000 + index, RECORD_BAD_PARAM, 32'h0, 64'h0,
+                    "ring4096");
+    end
+    index += count;
+  end
+  if (!computing.exists(total - 1)) resume();
+  steps.push_back(step_expect(REG_CMD_HEAD, total % 4096));
+  steps.push_back(step_expect(REG_CPL_TAIL, total % 4096));
+  reg_script(steps, "after the wrap");
+  finish_case();
+  $display("[%0t] TB ring4096: %0d entries, %0d computing", $time, total, computed);
+endtask

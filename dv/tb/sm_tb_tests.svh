@@ -1127,5 +1127,10 @@ task run_test(string name);
   else if (name == "enable_clear") test_enable_clear();
   else if (name == "set_write_while_halted") test_set_write_while_halted();
   else if (name == "fatal_after_command") test_fatal_after_command();
+  else if (name == "reset_while_stopped") test_reset_while_stopped();
+  else if (name == "axil_write_read_same_cycle") test_axil_write_read_same_cycle();
+  else if (name == "w1c_same_cycle") test_w1c_same_cycle();
+  else if (name == "rw_error_same_cycle") test_rw_error_same_cycle();
+  else if (name == "ring4096") test_ring4096();
   else fail({"unknown test ", name});
 endtask

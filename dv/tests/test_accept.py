@@ -33,20 +33,21 @@ def memory_profile(seed):
     return args
 
 
-# build, seed, shape: logn choices, l choices or l_max, sets, commands, high address byte,
-# and the chance that the rings and the workspace move between two doorbells
+# build, seed, shape: logn choices, l choices or l_max, sets, commands, and the chance
+# that the rings and the workspace move between two doorbells. Every region is placed at
+# a random address of the 40-bit space (accept_cases.Case.pick_address).
 RANDOM_RUNS = [
     ("default", 101, dict(logn=[12, 13], sets=3, commands=3)),
     ("default", 102, dict(logn=[12, 13], sets=3, commands=3)),
     ("default", 103, dict(logn=[12, 13], l_max=5, sets=2, commands=4, move=1.0)),
-    ("default", 111, dict(logn=[12], l_max=4, sets=2, commands=2, high=0xA5)),
+    ("default", 111, dict(logn=[12], l_max=4, sets=2, commands=2)),
     ("default", 501, dict(logn=[14], l_max=2, sets=1, commands=1, first_op=OP_MUL)),
     ("default", 502, dict(logn=[14], l_max=3, sets=1, commands=1, first_op=OP_MUL_RELIN)),
     ("narrow", 401, dict(logn=[12, 13], l_max=4, sets=2, commands=2)),
     ("mid", 201, dict(logn=[12, 13], sets=2, commands=3)),
     ("mid", 202, dict(logn=[13], l=[4], sets=1, commands=2)),
     ("small", 301, dict(logn=[12], l=[2], sets=2, commands=3, move=1.0)),
-    ("small", 302, dict(logn=[12], l=[2], sets=1, commands=2, high=0x3C)),
+    ("small", 302, dict(logn=[12], l=[2], sets=1, commands=2)),
     ("b4", 701, dict(logn=[13], l=[2], sets=1, commands=1, first_op=OP_MUL_RELIN)),
     ("b4", 702, dict(logn=[14], l=[1], sets=1, commands=1, first_op=OP_MUL)),
     ("b8", 711, dict(logn=[14], l=[1], sets=1, commands=1, first_op=OP_MUL_RELIN)),
@@ -94,8 +95,6 @@ def test_random_case(build, seed, shape, bench, sim_timeout):
     binary = bench(build)
     case_dir = random_case(build, seed, shape)
     plusargs = [f"+case={case_dir}"] + memory_profile(seed) + seed_args(seed)
-    if "high" in shape:
-        plusargs.append(f"+addr_high={shape['high']:x}")
     run(binary, BUILD / f"tb_{build}" / f"accept_s{seed}.log", plusargs, sim_timeout)
 
 
@@ -152,3 +151,31 @@ def test_random_error(build, seed, shape, test, bench, sim_timeout):
                 f"+err_resp={rng.choice([2, 3])}", f"+resets={rng.randint(1, 3)}"]
     plusargs += memory_profile(seed) + seed_args(seed)
     run(binary, BUILD / f"tb_{build}" / f"accept_{test}_s{seed}.log", plusargs, sim_timeout)
+
+
+# interface rules met at the top level: id, test, model case or None, build, extra plusargs
+INTERFACE_RUNS = [
+    ("reset_halted", "reset_while_stopped", "mulrelin_l1", "default", ["+stop=halted"]),
+    ("reset_fatal", "reset_while_stopped", "mulrelin_l4_d3", "mid", ["+stop=fatal"]),
+    ("axil_write_read", "axil_write_read_same_cycle", None, "default", []),
+    ("w1c_same_cycle", "w1c_same_cycle", None, "default", []),
+    ("rw_error", "rw_error_same_cycle", "mulrelin_l1", "default", []),
+    ("rw_error_mid", "rw_error_same_cycle", "mulrelin_l4_d3", "mid", ["+arm_after=200"]),
+    ("ring4096", "ring4096", "mulrelin_l1", "default",
+     ["+lat_min=1", "+lat_max=24", "+blat_max=8", "+poll_gap=4"]),
+]
+
+
+@pytest.mark.parametrize("ident,test,name,build,extra", INTERFACE_RUNS,
+                         ids=[run[0] for run in INTERFACE_RUNS])
+def test_interface_rule(ident, test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
+    """Resets while stopped, accesses that meet in one cycle, and a wrapped 4,096-entry ring."""
+    binary = bench(build)
+    plusargs = [f"+test={test}"] + extra + seed_args(tb_seed)
+    if name is not None:
+        limits = BUILDS[build]
+        for spec in case_spec(name)["sets"]:
+            assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
+        plusargs.append(f"+case={make_case(name, tb_seed)}")
+    log = BUILD / f"tb_{build}" / f"accept_{ident}_s{tb_seed}.log"
+    run(binary, log, plusargs, sim_timeout)
