@@ -810,3 +810,402 @@ task test_ring4096();
   finish_case();
   $display("[%0t] TB ring4096: %0d entries, %0d computing", $time, total, computed);
 endtask
+
+// Region of the first command that the error window covers
+task error_window(string target, desc_t desc, set_t set, output window_t window);
+  longint unsigned lb;
+  longint unsigned ws_limbs;
+  longint unsigned ws_base;
+  lb = limb_bytes(set);
+  ws_base = {32'(shadow_value(REG_WS_BASE_HI)), 32'(shadow_value(REG_WS_BASE_LO))} & ADDR_MASK;
+  ws_limbs = 4 * set.k + 3 * (set.l + set.k) + 3 * set.k + 3 * set.l + set.dnum * (set.l + set.alpha)
+               + 2 * set.alpha + 2 * set.l;
+  if (target == "key") begin
+    if (desc.op[7:0] != OP_MUL_RELIN) fail("the first command of the case is not MUL_RELIN");
+    window.lo = desc.addr_key;
+    window.hi = desc.addr_key + 2 * set.dnum * (set.l + set.alpha) * lb;
+  end else if (target == "a") begin
+    window.lo = desc.addr_a;
+    window.hi = desc.addr_a + 2 * set.l * lb;
+  end else if (target == "out") begin
+    window.lo = desc.addr_out;
+    window.hi = desc.addr_out + out_bytes(desc, set);
+  end else begin
+    window.lo = ws_base;
+    window.hi = ws_base + ws_limbs * lb;
+  end
+endtask
+
+// CTRL with ENABLE and, at random, RESUME and FATAL_CLEAR
+function bit [31:0] ctrl_noise();
+  return CTRL_ENABLE | ($urandom_range(1) ? CTRL_RESUME : 0) |
+      ($urandom_range(1) ? CTRL_FATAL_CLEAR : 0);
+endfunction
+
+// The first command fails on a burst of one region (+target=key, a, out or
+// ws, +write for writes), with a copy queued behind it. RESUME and
+// FATAL_CLEAR are written at random times while it runs, also while its
+// AXI_ERROR record waits for its write response, and must be ignored, so the
+// ring still halts. While halted, writes to ERR_INFO and ERR_ADDR and a
+// FATAL_CLEAR change nothing. The error registers keep the error through
+// RESUME and are cleared by the next descriptor fetch, and the copy runs
+// bit-exact.
+task test_error_rules();
+  reg_step_t steps[$];
+  desc_t desc;
+  desc_t second;
+  set_t set;
+  window_t window;
+  check_word_t expected[$];
+  string target;
+  bit write;
+  bit [31:0] info;
+  bit [31:0] status;
+  longint unsigned err_addr;
+  longint unsigned start;
+  int unsigned noise;
+  need_case();
+  if (!$value$plusargs("target=%s", target)) target = "key";
+  write = $test$plusargs("write") != 0;
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  error_window(target, desc, set, window);
+  if (write) begin
+    u_mem.err_wr_enable  = 1'b1;
+    u_mem.err_wr_window  = window;
+    u_mem.err_wr_matches = 0;
+  end else begin
+    u_mem.err_rd_enable  = 1'b1;
+    u_mem.err_rd_window  = window;
+    u_mem.err_rd_matches = 0;
+  end
+  second = desc;
+  second.tag = desc.tag ^ 32'h0800_0000;
+  write_desc(0, desc);
+  write_desc(1, second);
+  u_mem.bdelay_enable = 1'b1;
+  u_mem.bdelay_window = u_mem.cpl_ring;
+  u_mem.bdelay_cycles = 1000000;
+  u_mem.clear_counters();
+  expected_tags.push_back(desc.tag);
+  submit(2);
+
+  // RESUME and FATAL_CLEAR while the failing command runs
+  noise = 0;
+  start = cycle;
+  while (u_mem.aw_cpl_count == 0 || u_mem.b_q.size() == 0) begin
+    reg_write(REG_CTRL, ctrl_noise());
+    reg_read(REG_STATUS, status);
+    if (status[3:2] != 0) fail($sformatf("STATUS 0x%08h before the record", status));
+    noise++;
+    repeat ($urandom_range(3000, 1)) @(posedge clk);
+    if (cycle - start > timeout_cycles) fail("error_rules: no record");
+  end
+  repeat ($urandom_range(6, 1)) begin
+    reg_write(REG_CTRL, ctrl_noise());
+    noise++;
+  end
+  shadow[REG_CTRL] = CTRL_ENABLE;
+  $display("[%0t] TB error_rules: %0d writes of RESUME or FATAL_CLEAR before the halt", $time,
+           noise);
+  u_mem.release_responses(u_mem.cpl_ring);
+  u_mem.bdelay_enable = 1'b0;
+  wait_records(1, timeout_cycles);
+  if (u_mem.error_events.size() == 0) fail("no burst of the error window got an error response");
+  info = err_info_word(u_mem.error_events[0].write, u_mem.error_events[0].write ? u_mem.err_wr_resp :
+                       u_mem.err_resp);
+  err_addr = u_mem.error_events[0].addr;
+  expect_record(0, desc.tag, RECORD_AXI_ERROR, info, err_addr, "error_rules record");
+  u_mem.err_rd_enable = 1'b0;
+  u_mem.err_wr_enable = 1'b0;
+  push_err_regs(steps, info, err_addr);
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));
+  reg_script(steps, "halted although RESUME was written while the command ran");
+  expect_no_fetch(4000, 1, "halted after RESUME written while running");
+
+  // no register write changes the error registers, FATAL_CLEAR does not leave the halt
+  steps.push_back(step_write(REG_ERR_INFO, ~info));
+  steps.push_back(step_write(REG_ERR_ADDR_LO, ~err_addr[31:0]));
+  steps.push_back(step_write(REG_ERR_ADDR_HI, ~err_addr[63:32]));
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE | CTRL_FATAL_CLEAR));
+  push_err_regs(steps, info, err_addr);
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));
+  reg_script(steps, "register writes while halted");
+  expect_no_fetch(2000, 1, "FATAL_CLEAR while halted");
+
+  // RESUME keeps them until the next fetch clears them
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'h5A5A_5A5A);
+  u_mem.clear_counters();
+  expected_tags.push_back(second.tag);
+  steps.push_back(step_write(REG_IRQ_STATUS, IRQ_HALT));
+  steps.push_back(step_write(REG_CTRL, 32'h0));
+  steps.push_back(step_write(REG_CTRL, CTRL_RESUME));
+  push_err_regs(steps, info, err_addr);
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE, 32'hF));
+  reg_script(steps, "RESUME with ENABLE clear");
+  halt_seen = 1'b0;
+  expect_no_fetch(2000, 1, "RESUME with ENABLE clear");
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
+  reg_script(steps, "ENABLE");
+  wait_fetches(1, "error_rules after RESUME");
+  push_err_regs(steps, 32'h0, 64'h0);
+  reg_script(steps, "error registers once the next fetch started");
+  wait_records(2, timeout_cycles);
+  expect_record(1, second.tag, RECORD_DONE, 32'h0, 64'h0, "command after RESUME");
+  compare_words(expected, "output after the error rules");
+  push_err_regs(steps, 32'h0, 64'h0);
+  reg_script(steps, "error registers after a clean command");
+  finish_case();
+endtask
+
+// A completion record write fails, with a copy of the command queued.
+// RESUME is ignored while FATAL is set. FATAL_CLEAR with the fault still
+// there fails again and leaves ERR_INFO and ERR_ADDR as they were. Once the
+// fault is gone, FATAL_CLEAR with ENABLE clear writes the record again and
+// fetches nothing, and setting ENABLE runs the copy bit-exact.
+task test_fatal_rules();
+  reg_step_t steps[$];
+  desc_t desc;
+  desc_t second;
+  set_t set;
+  check_word_t expected[$];
+  bit [31:0] info;
+  bit [31:0] status;
+  longint unsigned start;
+  int unsigned attempts;
+  need_case();
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  second = desc;
+  second.tag = desc.tag ^ 32'h0400_0000;
+  write_desc(0, desc);
+  write_desc(1, second);
+  u_mem.err_wr_enable = 1'b1;
+  u_mem.err_wr_window.lo = cpl_base;
+  u_mem.err_wr_window.hi = cpl_base + RECORD_BYTES;
+  u_mem.err_wr_matches = 0;
+  u_mem.err_after = 1;
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+  u_mem.clear_counters();
+  submit(2);
+
+  start = cycle;
+  forever begin
+    reg_read(REG_STATUS, status);
+    if (status[3]) break;
+    if (cycle - start > timeout_cycles) fail("fatal_rules: STATUS.FATAL not set");
+    repeat (64) @(posedge clk);
+  end
+  info = err_info_word(1'b1, u_mem.err_wr_resp);
+  push_err_regs(steps, info, cpl_base);
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_FATAL, 32'hF));
+  // RESUME does not clear FATAL
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE | CTRL_RESUME));
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_FATAL, 32'hF));
+  steps.push_back(step_expect(REG_CMD_HEAD, 32'h0));
+  steps.push_back(step_expect(REG_CPL_TAIL, 32'h0));
+  reg_script(steps, "RESUME while fatal");
+  expect_no_fetch(3000, 0, "RESUME while fatal");
+
+  // FATAL_CLEAR with the fault still there
+  attempts = u_mem.aw_cpl_count;
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE | CTRL_FATAL_CLEAR));
+  reg_script(steps, "FATAL_CLEAR with the fault left");
+  start = cycle;
+  while (u_mem.aw_cpl_count == attempts || u_mem.b_cpl_count + u_mem.error_events.size() == 0) begin
+    @(posedge clk);
+    if (cycle - start > 100000) fail("fatal_rules: FATAL_CLEAR wrote no record");
+  end
+  repeat (2000) @(posedge clk);
+  push_err_regs(steps, info, cpl_base);
+  steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_FATAL, 32'hF));
+  steps.push_back(step_expect(REG_CPL_TAIL, 32'h0));
+  reg_script(steps, "record write failed again");
+
+  // fault gone, FATAL_CLEAR with ENABLE clear
+  u_mem.err_wr_enable = 1'b0;
+  u_mem.fill(cpl_base, RECORD_BYTES / 4, 32'hA5A5_A5A5);
+  u_mem.clear_counters();
+  expected_tags.push_back(desc.tag);
+  steps.push_back(step_write(REG_IRQ_STATUS, IRQ_FATAL));
+  steps.push_back(step_write(REG_CTRL, CTRL_FATAL_CLEAR));
+  reg_script(steps, "FATAL_CLEAR with ENABLE clear");
+  wait_records(1, 100000);
+  expect_record(0, desc.tag, RECORD_DONE, 32'h0, 64'h0, "record written by FATAL_CLEAR");
+  compare_words(expected, "output of the command whose record failed twice");
+  expect_no_fetch(3000, 1, "ENABLE clear after FATAL_CLEAR");
+
+  // ENABLE runs the copy, and its fetch clears the error registers
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+  expected_tags.push_back(second.tag);
+  steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
+  reg_script(steps, "ENABLE");
+  wait_records(2, timeout_cycles);
+  expect_record(1, second.tag, RECORD_DONE, 32'h0, 64'h0, "copy after FATAL_CLEAR");
+  compare_words(expected, "output of the copy after FATAL_CLEAR");
+  push_err_regs(steps, 32'h0, 64'h0);
+  reg_script(steps, "error registers after the copy");
+  finish_case();
+endtask
+
+// A RESUME (kind "halt") or FATAL_CLEAR (kind "fatal") write against the
+// halt or the fatal error of a record. The record's write response is held
+// in the memory and the register write's response waits with BREADY low.
+// The first is let go after sample 9, the second after sample clear_at - 1.
+// irq shows IRQ_STATUS.HALT or .FATAL, which are set with STATUS.HALTED and
+// .FATAL. Returns the handshake cycle, the first cycle irq was high and
+// whether the write acted: a fetch of the queued command after RESUME, or a
+// new record write after FATAL_CLEAR.
+task stop_race(string kind, int unsigned clear_at, output int handshake, output int rise,
+               output bit acted);
+  reg_step_t steps[$];
+  desc_t desc;
+  bit [31:0] stop_bit;
+  bit [31:0] ctrl;
+  bit [31:0] status;
+  longint unsigned start;
+  int unsigned fetches;
+  int unsigned record_writes;
+  stop_bit = kind == "halt" ? IRQ_HALT : IRQ_FATAL;
+  ctrl = kind == "halt" ? CTRL_ENABLE | CTRL_RESUME : CTRL_ENABLE | CTRL_FATAL_CLEAR;
+  steps.push_back(step_write(REG_IRQ_STATUS, 32'h7));
+  steps.push_back(step_write(REG_IRQ_ENABLE, stop_bit));
+  reg_script(steps, "stop_race setup");
+
+  // a bad opcode, and for the halt a second one queued behind it
+  desc = plain_desc(32'h0000_0100, 32'hE000_0000 + records_seen);
+  write_desc(cmd_tail, desc);
+  expected_tags.push_back(desc.tag);
+  if (kind == "halt") begin
+    desc.tag = desc.tag + 1;
+    write_desc((cmd_tail + 1) & (cmd_size - 1), desc);
+  end else begin
+    u_mem.err_wr_enable = 1'b1;
+    u_mem.err_wr_window.lo = cpl_base + longint'(cpl_seen) * RECORD_BYTES;
+    u_mem.err_wr_window.hi = u_mem.err_wr_window.lo + RECORD_BYTES;
+    u_mem.err_wr_matches = 0;
+    u_mem.err_after = 1;
+  end
+  u_mem.bdelay_enable = 1'b1;
+  u_mem.bdelay_window = u_mem.cpl_ring;
+  u_mem.bdelay_cycles = 1000000;
+  u_mem.clear_counters();
+  submit((cmd_tail + (kind == "halt" ? 2 : 1)) & (cmd_size - 1));
+  if (halt_seen) begin
+    reg_write(REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+    halt_seen = 1'b0;
+  end
+  start = cycle;
+  while (u_mem.b_q.size() == 0 || u_mem.aw_cpl_count == 0) begin
+    @(posedge clk);
+    if (cycle - start > 100000) fail("stop_race: no record write");
+  end
+  repeat (20) @(posedge clk);
+  if (irq !== 1'b0) fail("stop_race: irq high before the record's write response");
+
+  u_axil.ready_delay_max = 0;
+  u_axil.hold_b = 1'b1;
+  fork
+    u_axil.write(16'(REG_CTRL), ctrl, RESP_OKAY);
+  join_none
+  start = cycle;
+  while (!(u_axil.addr_done && u_axil.data_done && s_axil_bvalid)) begin
+    @(posedge clk);
+    if (cycle - start > 1000) fail("stop_race: no write response to hold");
+  end
+  fetches = u_mem.ar_cmd_count;
+  record_writes = u_mem.aw_cpl_count;
+  u_mem.err_wr_enable = 1'b0;
+  handshake = -1;
+  rise = -1;
+  for (int c = 0; c < 320; c++) begin
+    @(posedge clk);
+    if (irq === 1'b1 && rise < 0) rise = c;
+    if (s_axil_bvalid && s_axil_bready) handshake = c;
+    if (c + 1 == int'(clear_at)) u_axil.hold_b = 1'b0;
+    if (c + 1 == 10) begin
+      u_mem.release_responses(u_mem.cpl_ring);
+      u_mem.bdelay_enable = 1'b0;
+    end
+  end
+  while (u_axil.busy) @(posedge clk);
+  if (u_axil.error_count != 0) fail({"axil: ", u_axil.first_error});
+  if (handshake < 0) fail("stop_race: the CTRL write got no response");
+  if (rise < 0) fail($sformatf("stop_race: IRQ_STATUS 0x%0h never set", stop_bit));
+  repeat (3000) @(posedge clk);
+  if (kind == "halt") acted = u_mem.ar_cmd_count != fetches;
+  else acted = u_mem.aw_cpl_count != record_writes;
+
+  // back to a halted ring with every record seen
+  if (kind == "fatal" && !acted) begin
+    reg_write(REG_CTRL, CTRL_ENABLE | CTRL_FATAL_CLEAR);
+  end
+  if (kind == "halt") begin
+    expected_tags.push_back(desc.tag);
+    if (!acted) reg_write(REG_CTRL, CTRL_ENABLE | CTRL_RESUME);
+  end
+  halt_seen = 1'b0;
+
+  // both records of the halt race are in before the host reads them
+  start = cycle;
+  forever begin
+    bit [31:0] tail;
+    reg_read(REG_CPL_TAIL, tail);
+    if (((tail - cpl_seen) & (cpl_size - 1)) >= (kind == "halt" ? 2 : 1)) break;
+    if (cycle - start > 100000) fail("stop_race: records missing after the race");
+    repeat (50) @(posedge clk);
+  end
+  wait_records(records_seen + (kind == "halt" ? 2 : 1), 100000);
+  reg_read(REG_STATUS, status);
+  if (status[3:0] != (STATUS_ACTIVE | STATUS_HALTED) && status[3:0] != STATUS_HALTED)
+    fail($sformatf("stop_race: STATUS 0x%08h after the race", status));
+  halt_seen = 1'b1;
+endtask
+
+// RESUME and FATAL_CLEAR act only while HALTED or FATAL is set, and one that
+// takes effect in the cycle of the halt or the fatal error is ignored. The
+// write is moved cycle by cycle across that cycle: one that takes effect
+// after it must act, one in it or before it must not.
+task test_stop_same_cycle();
+  string kinds[2];
+  int handshake;
+  int rise;
+  int rise_calibrated;
+  int delay;
+  bit acted;
+  int unsigned coincident;
+  setup_plain_engine();
+  u_mem.stall_pct = 0;
+  kinds = '{"halt", "fatal"};
+  coincident = 0;
+  foreach (kinds[k]) begin
+    stop_race(kinds[k], 200, handshake, rise, acted);
+    if (!acted) fail($sformatf("stop_race %s: a write well after the stop did not act", kinds[k]));
+    rise_calibrated = rise;
+    delay = handshake - 199;
+    for (int offset = -3; offset <= 3; offset++) begin
+      int clear_at;
+      clear_at = rise_calibrated + offset - delay;
+      stop_race(kinds[k], clear_at, handshake, rise, acted);
+      $display("[%0t] TB stop %s: handshake %0d, stop seen %0d, acted %0b", $time, kinds[k],
+               handshake, rise, acted);
+      if (acted != (handshake + 1 > rise))
+        fail($sformatf(
+             "%s: write taking effect in cycle %0d with the stop seen in cycle %0d %s",
+             kinds[k] == "halt" ? "RESUME" : "FATAL_CLEAR",
+             handshake + 1,
+             rise,
+             acted ? "acted" : "was ignored"
+             ));
+      if (rise == handshake + 1) coincident++;
+    end
+  end
+  $display("[%0t] TB stop_same_cycle: %0d writes in the cycle of the stop", $time, coincident);
+  if (coincident < 2) fail("stop_same_cycle: a write never took effect in the cycle of the stop");
+  resume();
+  finish_case();
+endtask

@@ -1132,5 +1132,8 @@ task run_test(string name);
   else if (name == "w1c_same_cycle") test_w1c_same_cycle();
   else if (name == "rw_error_same_cycle") test_rw_error_same_cycle();
   else if (name == "ring4096") test_ring4096();
+  else if (name == "error_rules") test_error_rules();
+  else if (name == "fatal_rules") test_fatal_rules();
+  else if (name == "stop_same_cycle") test_stop_same_cycle();
   else fail({"unknown test ", name});
 endtask

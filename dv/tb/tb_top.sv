@@ -236,6 +236,10 @@ module tb_top
     longint unsigned        timeout_cycles;
     longint unsigned        max_cycles;
     int unsigned            poll_gap;
+    // chance in percent that an access goes to a random byte of its word
+    int unsigned            unaligned_pct;
+    // chance in percent per poll that RESUME or FATAL_CLEAR is written while running
+    int unsigned            ctrl_noise_pct;
 
     // host view of the engine
     bit              [31:0] shadow[int unsigned];
@@ -257,18 +261,24 @@ module tb_top
     bit              [31:0] expected_tags              [$];
 
     // register access
+    // the slave ignores address bits 1:0
+    function bit [15:0] bus_addr(int unsigned addr);
+      if ($urandom_range(99) < unaligned_pct) return addr[15:0] | 16'($urandom_range(3));
+      return addr[15:0];
+    endfunction
+
     task reg_write(int unsigned addr, bit [31:0] data, bit [1:0] expect_resp = RESP_OKAY);
-      u_axil.write(addr[15:0], data, expect_resp);
+      u_axil.write(bus_addr(addr), data, expect_resp);
       if (u_axil.error_count != 0) fail({"axil: ", u_axil.first_error});
       if (u_axil.aborted) fail($sformatf("write 0x%04h cut short by reset", addr));
-      if (expect_resp == RESP_OKAY) shadow[addr] = data;
+      if (expect_resp == RESP_OKAY) shadow[addr&~3] = data;
     endtask
 
     task reg_read(int unsigned addr, output bit [31:0] data,
                   input bit [1:0] expect_resp = RESP_OKAY);
       logic [31:0] value;
       logic [ 1:0] resp;
-      u_axil.read(addr[15:0], value, resp);
+      u_axil.read(bus_addr(addr), value, resp);
       if (u_axil.error_count != 0) fail({"axil: ", u_axil.first_error});
       if (u_axil.aborted) fail($sformatf("read 0x%04h cut short by reset", addr));
       if (resp !== expect_resp)
@@ -451,7 +461,7 @@ module tb_top
       foreach (cs.regs[i]) begin
         bit [31:0] data;
         data = cs.regs[i].data;
-        if (reg_override.exists(cs.regs[i].addr)) data = reg_override[cs.regs[i].addr];
+        if (reg_override.exists(cs.regs[i].addr & ~3)) data = reg_override[cs.regs[i].addr&~3];
         reg_write(cs.regs[i].addr, data);
       end
       rings_from_shadow();
@@ -558,6 +568,15 @@ module tb_top
         if (cycle - start > timeout)
           fail($sformatf(
                "timeout: %0d of %0d records after %0d cycles", records_seen, target, timeout));
+        // neither halted nor fatal, so both bits must be ignored and CTRL keep ENABLE only
+        if ($urandom_range(99) < ctrl_noise_pct) begin
+          bit [31:0] enable;
+          enable = shadow_value(REG_CTRL) & CTRL_ENABLE;
+          reg_write(REG_CTRL, enable | ($urandom_range(1) ? CTRL_RESUME : 0) |
+                    ($urandom_range(1) ? CTRL_FATAL_CLEAR : 0));
+          shadow[REG_CTRL] = enable;
+          reg_expect(REG_CTRL, enable, 32'h7, "CTRL after RESUME or FATAL_CLEAR while running");
+        end
         repeat ($urandom_range(poll_gap, 1)) @(posedge clk);
       end
     endtask
@@ -788,6 +807,8 @@ module tb_top
       if (!$value$plusargs("test=%s", test_name)) test_name = "";
       if (!$value$plusargs("poll_gap=%d", poll_gap)) poll_gap = 32;
       if (poll_gap == 0) poll_gap = 1;
+      if (!$value$plusargs("axil_unaligned_pct=%d", unaligned_pct)) unaligned_pct = 0;
+      if (!$value$plusargs("ctrl_noise_pct=%d", ctrl_noise_pct)) ctrl_noise_pct = 0;
       timeout_cycles = 2000000;
       $display("TB build BUTTERFLIES %0d LOGN_MAX %0d L_MAX %0d AXI_DATA_W %0d seed %0d",
                BUTTERFLIES, LOGN_MAX, L_MAX, AXI_DATA_W, seed);

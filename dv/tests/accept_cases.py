@@ -209,9 +209,11 @@ class Case:
         self.used.append((address, address + size))
         return address
 
-    def place(self, values):
+    def place(self, values, room=0):
+        """Places values with room free bytes on both sides, for an output that overlaps them."""
         values = np.asarray(values, dtype=np.uint64).ravel()
-        address = self.alloc(4 * values.size)
+        room = -(-room // PAGE) * PAGE
+        address = self.alloc(4 * values.size + 2 * room) + room
         self.regions.append((address, values))
         return address
 
@@ -227,30 +229,49 @@ class Case:
             if index == 0 and "first_op" in self.shape:
                 opcode = self.shape["first_op"]
 
-            def fresh():
+            # the output may overlap a or b in any way, in place included
+            polys = 3 if opcode == OP_MUL else 2
+            out_bytes = 4 * polys * ps.l * ps.n
+            overlap = self.place_rng.random() < self.shape.get("overlap", 0.4)
+            target = self.place_rng.choice("ab") if overlap else None
+            room_a = out_bytes if overlap else 0
+            room_b = out_bytes if target == "b" else 0
+
+            def fresh(room):
                 plain = self.nprng.integers(0, ps.t, size=ps.n, dtype=np.int64)
-                return self.place(encrypt(ps, self.secrets[s], plain, self.nprng))
+                return self.place(encrypt(ps, self.secrets[s], plain, self.nprng), room)
 
             edge = rng.random() < self.shape.get("edge", 0.25)
             if edge:
                 # a crafted near the LIFT and SCALE_A decisions at one half, b = (1, 0)
                 crafted, unit = scale_edge_inputs(ps, self.nprng)
-                a = self.place(crafted)
-                b = self.place(unit)
+                a = self.place(crafted, room_a)
+                b = self.place(unit, room_b)
             else:
-                a = fresh()
+                a = fresh(room_a)
                 # squaring reads one ciphertext through both operand addresses
-                b = a if rng.random() < 0.25 else fresh()
+                b = a if rng.random() < 0.25 else fresh(room_b)
             key = 0
             if opcode == OP_MUL_RELIN:
                 if s not in keys:
                     keys[s] = self.place(relin_key(ps, self.secrets[s], self.nprng))
                 key = keys[s]
-            polys = 3 if opcode == OP_MUL else 2
-            out = self.alloc(4 * polys * ps.l * ps.n)
+            shift = None
+            if overlap:
+                # at least one page in common, and inside the room left around the input
+                base = b if target == "b" else a
+                pages_in = -(-4 * 2 * ps.l * ps.n // PAGE)
+                pages_out = -(-out_bytes // PAGE)
+                shift = 0
+                if self.place_rng.random() < 0.8:
+                    shift = self.place_rng.randrange(1 - pages_out, pages_in) * PAGE
+                out = base + shift
+            else:
+                out = self.alloc(out_bytes)
             tag = rng.getrandbits(32)
             self.commands.append(dict(index=index, set=s, opcode=opcode, polys=polys, a=a, b=b,
-                                      key=key, out=out, tag=tag, edge=edge))
+                                      key=key, out=out, tag=tag, edge=edge, target=target,
+                                      shift=shift))
         self.ws_base = self.alloc(max(workspace_bytes(ps) for ps in self.sets))
 
     def make_rings(self):
@@ -334,6 +355,10 @@ class Case:
         writes += self.base_writes(REG_CPL_BASE_LO, REG_CPL_BASE_HI, self.cpl_base, garbage)
         writes.append((REG_CPL_LOG2SIZE, self.cpl_size_field if garbage else self.cpl_log2))
         writes += [(REG_IRQ_ENABLE, self.irq_enable), (REG_CTRL, 1)]
+        if garbage:
+            # the slave ignores offset bits 1:0
+            writes = [(offset | (self.place_rng.randrange(1, 4) if self.place_rng.random() < 0.3
+                                 else 0), value) for offset, value in writes]
         return writes
 
     def base_writes(self, low, high, address, garbage):
@@ -462,7 +487,8 @@ class Case:
                        p_entry=ps.p_entry, consts=ps.consts)
                   for ps, spec, slot in zip(self.sets, self.specs, self.slots)],
             commands=[dict(index=c["index"], op="MUL" if c["opcode"] == OP_MUL else "MUL_RELIN",
-                           set=c["set"], square=c["a"] == c["b"], edge=c["edge"])
+                           set=c["set"], square=c["a"] == c["b"], edge=c["edge"],
+                           overlap=c["target"], shift=c["shift"])
                       for c in self.commands],
             cmd_log2=self.cmd_log2, cpl_log2=self.cpl_log2, cmd_field=self.cmd_size_field,
             cpl_field=self.cpl_size_field, cmd_base=hex(self.cmd_base), ws_base=hex(self.ws_base),

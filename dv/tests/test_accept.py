@@ -84,6 +84,13 @@ def run(binary, log, plusargs, timeout):
     return output
 
 
+def host_noise(seed):
+    """Unaligned register offsets and CTRL writes of RESUME and FATAL_CLEAR while running."""
+    rng = random.Random(seed * 7919 + 1)
+    return [f"+axil_unaligned_pct={rng.choice([0, 10, 30, 60])}",
+            f"+ctrl_noise_pct={rng.choice([0, 5, 20])}"]
+
+
 def random_param(build, seed, shape):
     marks = [pytest.mark.slow] if 14 in shape["logn"] else []
     return pytest.param(build, seed, shape, id=f"{build}-s{seed}", marks=marks)
@@ -94,7 +101,7 @@ def test_random_case(build, seed, shape, bench, sim_timeout):
     """Random sets, table placement, constant layout, rings and memory timing, bit-exact."""
     binary = bench(build)
     case_dir = random_case(build, seed, shape)
-    plusargs = [f"+case={case_dir}"] + memory_profile(seed) + seed_args(seed)
+    plusargs = [f"+case={case_dir}"] + memory_profile(seed) + host_noise(seed) + seed_args(seed)
     run(binary, BUILD / f"tb_{build}" / f"accept_s{seed}.log", plusargs, sim_timeout)
 
 
@@ -125,8 +132,9 @@ def test_directed(test, name, build, extra, bench, make_case, tb_seed, sim_timeo
         sim_timeout)
 
 
-# AXI errors and resets at random points of random cases: build, seed, shape, test
-ERROR_SHAPE = dict(logn=[12], l_max=4, sets=1, commands=2, first_op=OP_MUL_RELIN)
+# AXI errors and resets at random points of random cases: build, seed, shape, test. The
+# failed command runs again, so its output must not overlap its inputs.
+ERROR_SHAPE = dict(logn=[12], l_max=4, sets=1, commands=2, first_op=OP_MUL_RELIN, overlap=0)
 ERROR_RUNS = [
     ("default", 121, ERROR_SHAPE, "slverr_key_fetch"),
     ("default", 122, ERROR_SHAPE, "slverr_workspace_read"),
@@ -163,6 +171,7 @@ INTERFACE_RUNS = [
     ("rw_error_mid", "rw_error_same_cycle", "mulrelin_l4_d3", "mid", ["+arm_after=200"]),
     ("ring4096", "ring4096", "mulrelin_l1", "default",
      ["+lat_min=1", "+lat_max=24", "+blat_max=8", "+poll_gap=4"]),
+    ("stop_same_cycle", "stop_same_cycle", None, "default", ["+axil_unaligned_pct=50"]),
 ]
 
 
@@ -179,3 +188,30 @@ def test_interface_rule(ident, test, name, build, extra, bench, make_case, tb_se
         plusargs.append(f"+case={make_case(name, tb_seed)}")
     log = BUILD / f"tb_{build}" / f"accept_{ident}_s{tb_seed}.log"
     run(binary, log, plusargs, sim_timeout)
+
+
+# RESUME, FATAL_CLEAR and the error registers on random cases: id, build, seed, shape, test,
+# extra plusargs
+RULE_RUNS = [
+    ("error_rules_key", "default", 131, ERROR_SHAPE, "error_rules", ["+target=key"]),
+    ("error_rules_ws_write", "mid", 231, dict(ERROR_SHAPE, logn=[13]), "error_rules",
+     ["+target=ws", "+write"]),
+    ("fatal_rules", "small", 331, ERROR_SHAPE, "fatal_rules", []),
+]
+ERR_NOT_CLEARED = pytest.mark.xfail(
+    strict=False, reason="ERR_INFO keeps the last error after the next descriptor fetch "
+    "(doc/known_issues.rst)")
+
+
+@pytest.mark.parametrize("ident,build,seed,shape,test,extra",
+                         [pytest.param(*run, id=run[0], marks=ERR_NOT_CLEARED)
+                          for run in RULE_RUNS])
+def test_random_rule(ident, build, seed, shape, test, extra, bench, sim_timeout):
+    """RESUME and FATAL_CLEAR outside their states and the clearing of the error registers."""
+    binary = bench(build)
+    case_dir = random_case(build, seed, shape)
+    rng = random.Random(seed)
+    plusargs = [f"+test={test}", f"+case={case_dir}", f"+err_after={rng.randint(1, 60)}",
+                f"+err_resp={rng.choice([2, 3])}", f"+axil_unaligned_pct={rng.choice([10, 40])}"]
+    plusargs += extra + memory_profile(seed) + seed_args(seed)
+    run(binary, BUILD / f"tb_{build}" / f"accept_{ident}_s{seed}.log", plusargs, sim_timeout)

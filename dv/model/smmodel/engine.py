@@ -43,6 +43,8 @@ class Machine:
     # registers
 
     def write_reg(self, offset, data):
+        # the slave ignores offset bits 1:0
+        offset &= 0xFFFC
         self.regs[offset] = data & 0xFFFFFFFF
         if offset == REG_CMD_TAIL:
             self.run()
