@@ -118,21 +118,17 @@ Verification
   a free input. A SymbiYosys miter of the two modules passes its base case to
   6 cycles from reset, but its induction fails at depth 3 on unreachable
   states and did not finish at depth 6 within 8 minutes.
-- The acceptance tests (``dv/tests/test_accept.py``) leave these rules of
-  ``interface.rst`` untested at the top level: a reset while the ring is
-  halted or fatal, an AXI4-Lite read and write of one register in the same
-  cycle, a status bit set in the same cycle as its write-one-to-clear, a read
-  and a write error in the same cycle, a ring of 4,096 entries wrapped with
-  computing commands, and addresses between 64 MiB and 4 GiB (the bench
-  memory holds 64 MiB, and ``+addr_high`` only sets bits 39:32).
-- ``interface.rst`` does not say what an access to a register offset that is
-  not word aligned does, when ``ERR_INFO`` and ``ERR_ADDR`` are cleared, what
-  ``RESUME`` or ``FATAL_CLEAR`` do when the ring is not halted or fatal, or
-  whether ``ADDR_OUT`` may overlap ``ADDR_A`` or ``ADDR_B``. No test checks
-  these cases.
-- The model's register machine (``dv/model/smmodel/engine.py``) does not
-  drop descriptor address bits above ``AXI_ADDR_W`` and takes a
-  ``*_LOG2SIZE`` field above 12 as its value rather than as 12. The random
-  acceptance cases therefore give the model clean values and put the garbage
-  only into the bench's image, so these two rules are checked against the
-  bench alone.
+- ``interface.rst`` does not say which value a register read returns when
+  it is taken in the same cycle as a write to the same register, or that
+  either value may be returned. ``test_accept.py::test_interface_rule``
+  (``axil_write_read``) therefore accepts the old or the new value and only
+  logs the counts. On seed 1 all 88 such pairs were taken in one cycle, and
+  the read returned the new value in 16 of them.
+- ``ERR_INFO`` and ``ERR_ADDR`` keep the error of a failed command after the
+  next descriptor fetch has started, and after that command has completed
+  as ``DONE``. ``interface.rst`` says that the start of every descriptor
+  fetch clears them. ``test_accept.py::test_random_rule`` fails on this in
+  all three runs and is marked xfail. In ``error_rules_key`` (seed 131,
+  default build) the first command gets DECERR on a key read, and once the
+  queued copy's fetch has started ``ERR_INFO`` still reads 0x00000103
+  instead of zero.

@@ -101,17 +101,31 @@ narrow builds.
        RAM (often ending at word 8191). It runs two to four MUL and
        MUL_RELIN commands, some squaring one ciphertext, through rings of
        random size (up to a size field above 12) at random aligned bases,
-       with garbage in reserved register bits, descriptor bytes 40 to 63,
-       address bits above ``AXI_ADDR_W``, the unused key address of MUL and
-       the upper bits of ``CMD_TAIL``, a random ``IRQ_ENABLE`` and memory
-       and register-port timing drawn from the seed, with random write
-       strobes on the register port (which the block ignores). Some
+       with garbage in reserved register bits, the bits of ``*_BASE_HI``
+       above ``AXI_ADDR_W``, descriptor bytes 40 to 63, address bits above
+       ``AXI_ADDR_W``, the unused key address of MUL and the upper bits of
+       ``CMD_TAIL``, a random ``IRQ_ENABLE`` and memory and register-port
+       timing drawn from the seed, with random write strobes on the register
+       port (which the block ignores). The model is given the same register
+       writes and descriptors, garbage included, so its own handling of
+       these bits and of a size field above 12 is checked too. Some
        commands take crafted inputs next to the LIFT and SCALE_A decisions
        at one half. When the commands go in two doorbells, the host may
        move both rings and the workspace and change ``IRQ_ENABLE`` while
-       idle in between. Two seeds put every address above 4 GiB
-       (``+addr_high``), where the memory model checks bits 39:32 of every
-       burst. Besides the usual builds it runs ``b4`` and ``b8``
+       idle in between. Every region (ciphertexts, key, output, workspace
+       and both rings) is placed at a random aligned address of the 40-bit
+       space, below 64 MiB, between 64 MiB and 4 GiB, above 4 GiB, or
+       across a multiple of 4 GiB. The memory model keeps its first 64 MiB
+       as one array and makes 4 KiB pages above it on first write, and it
+       reports a read of a page that was never loaded or written. The output
+       of a command overlaps its a or b input in four of ten commands, by a
+       random whole number of pages in either direction or in place, and
+       the model reads both inputs before it writes. About a third of the
+       case's register writes, and a seed-drawn share of the host's later
+       accesses, go to a random byte offset inside their word, and while
+       commands run the host writes ``CTRL`` with ``RESUME`` or
+       ``FATAL_CLEAR`` at random polls, which must change nothing. Besides
+       the usual builds it runs ``b4`` and ``b8``
        (``BUTTERFLIES`` 4 and 8 at ``LOGN_MAX`` 14) at N = 2^13 and 2^14,
        and l = ``L_MAX`` on the ``lmax`` builds
    * - ``test_accept.py::test_random_error``
@@ -138,6 +152,65 @@ narrow builds.
    * - ``test_accept.py::test_directed``, others
      - Reset in traffic on the small and mid builds, and a key fetch error
        on the mid build
+   * - ``test_accept.py::test_interface_rule``, ``reset_halted``,
+       ``reset_fatal``
+     - Reset while the ring is halted by a ``BAD_PARAM`` record (default
+       build) or stopped by a record write error (mid build), with a second
+       command queued. Afterwards every register of the map reads its reset
+       value, no set is valid, nothing is fetched, and once the host sets the
+       engine up again the case's first command runs bit-exact from entry 0
+   * - ``test_accept.py::test_interface_rule``, ``axil_write_read``
+     - A write and a read presented to the register slave in the same
+       cycle, 176 times over eleven registers (RW, index, table, constant
+       RAM and ``CTRL``). Both complete with OKAY, the written value sticks,
+       and a read of another register returns its own value. The
+       specification does not say which value a read of the register being
+       written returns, so either is accepted and both counts are logged
+   * - ``test_accept.py::test_interface_rule``, ``w1c_same_cycle``
+     - A write of one to ``IRQ_STATUS.RECORD`` and to ``IRQ_STATUS.HALT``
+       moved cycle by cycle across the set of that bit by a record. The
+       record's write response and the register write's BREADY are held and
+       let go at chosen cycles, and irq shows the bit each cycle. A bit set
+       before the clear takes effect must end clear, and one set in that
+       cycle or later must end set. A clear alone must drop irq in the cycle
+       after its handshake. The test fails unless both bits meet their clear
+       in the same cycle at least once
+   * - ``test_accept.py::test_interface_rule``, ``rw_error``,
+       ``rw_error_mid``
+     - The first read error (SLVERR) and the first write error (DECERR) of a
+       MUL_RELIN taken in the same cycle in mid-command. The memory holds
+       both until it can send them together. ``ERR_INFO``, ``ERR_ADDR`` and
+       the record must name the read, no output write may follow, and the
+       command runs bit-exact after ``RESUME``
+   * - ``test_accept.py::test_random_rule``, ``error_rules_key``,
+       ``error_rules_ws_write``
+     - A random case's first command fails on a key read (default build) or
+       a workspace write (mid build) drawn from the seed, with a copy queued.
+       ``RESUME`` and ``FATAL_CLEAR`` are written at random times while it
+       runs and while its record's write response is held, and the ring must
+       still halt. While halted, writes to ``ERR_INFO`` and ``ERR_ADDR`` and
+       ``FATAL_CLEAR`` change nothing, ``RESUME`` keeps the error registers,
+       the next descriptor fetch clears them, and the copy is bit-exact
+   * - ``test_accept.py::test_random_rule``, ``fatal_rules``
+     - A record write fails on a random case of the small build.
+       ``RESUME`` does not clear ``FATAL``, a ``FATAL_CLEAR`` that fails
+       again leaves the error registers as they were, and once the fault is
+       gone ``FATAL_CLEAR`` with ``ENABLE`` clear writes the same record and
+       fetches nothing until ``ENABLE`` is set
+   * - ``test_accept.py::test_interface_rule``, ``stop_same_cycle``
+     - ``RESUME`` and ``FATAL_CLEAR`` writes moved cycle by cycle across the
+       halt or fatal error of a record, with the same holds as
+       ``w1c_same_cycle`` and irq showing ``IRQ_STATUS.HALT`` or ``.FATAL``.
+       A write that takes effect after the stop must act (a fetch of the
+       queued command, or the record written again), and one in the cycle of
+       the stop or before it must not. Half the register accesses go to an
+       unaligned offset
+   * - ``test_accept.py::test_interface_rule``, ``ring4096``
+     - 4,098 commands through 4,096-entry command and completion rings above
+       4 GiB, with size fields written from 12 to 15. Entries 0, 1, 2,047,
+       2,048 and 4,094 to 4,097 run ``mulrelin_l1`` and are checked
+       bit-exact. Four of them run back to back across the wrap. The others
+       carry a bad opcode and cost a fetch, a record and a ``RESUME``
 
 Unit benches
 ------------
