@@ -586,7 +586,8 @@ module sm_axi_mem
   function automatic int pick_error(ref burst_t queue[$]);
     foreach (queue[i]) begin
       bit older_same_id;
-      if (queue[i].ready_cycle > cycle || queue[i].resp == RESP_OKAY || queue[i].beat != 0) continue;
+      if (queue[i].ready_cycle > cycle || queue[i].resp == RESP_OKAY || queue[i].beat != 0)
+        continue;
       older_same_id = 1'b0;
       for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1'b1;
       if (!older_same_id) return i;

@@ -238,16 +238,16 @@ module sm_axil_master #(
     int unsigned count;
     while (busy || pair_busy) @(posedge clk);
     pair_busy = 1'b1;
-    aborted = 1'b0;
-    m_axil_awaddr <= write_addr;
-    m_axil_wdata <= write_data;
-    m_axil_wstrb <= 4'hF;
-    m_axil_araddr <= read_addr;
+    aborted   = 1'b0;
+    m_axil_awaddr  <= write_addr;
+    m_axil_wdata   <= write_data;
+    m_axil_wstrb   <= 4'hF;
+    m_axil_araddr  <= read_addr;
     m_axil_awvalid <= 1'b1;
-    m_axil_wvalid <= 1'b1;
+    m_axil_wvalid  <= 1'b1;
     m_axil_arvalid <= 1'b1;
-    m_axil_bready <= 1'b1;
-    m_axil_rready <= 1'b1;
+    m_axil_bready  <= 1'b1;
+    m_axil_rready  <= 1'b1;
     aw_taken = 1'b0;
     w_taken = 1'b0;
     ar_taken = 1'b0;
@@ -291,8 +291,12 @@ module sm_axil_master #(
       end
       count++;
       if (count > TIMEOUT_CYCLES) begin
-        report($sformatf("write 0x%04h with read 0x%04h got no response in %0d cycles", write_addr,
-                         read_addr, TIMEOUT_CYCLES));
+        report($sformatf(
+               "write 0x%04h with read 0x%04h got no response in %0d cycles",
+               write_addr,
+               read_addr,
+               TIMEOUT_CYCLES
+               ));
         drop_all();
         break;
       end

@@ -474,7 +474,8 @@ endtask
 // One record completion against a write of one to its IRQ_STATUS bit. The
 // record's write response is held in the memory and the register write's
 // response waits with BREADY low. The first is let go after sample 9 of the
-// loop below, the second after sample clear_at - 1. Samples irq each cycle with only the bit enabled.
+// loop below, the second after sample clear_at - 1. Samples irq each cycle
+// with only the bit enabled.
 // Returns the cycle of the register write handshake, the first cycle irq was
 // high (-1 if never) and the bit read afterwards.
 task w1c_race(bit [31:0] bit_mask, int unsigned clear_at, output int handshake,

@@ -195,7 +195,8 @@ class Case:
         if kind == "cross" and align == PAGE and size > PAGE:
             line = rng.randrange(1, top >> 32) << 32
             return line - PAGE * rng.randrange(1, size // PAGE)
-        lo, hi = {"low": (DATA_BASE, 64 * MIB), "mid": (64 * MIB, 4 * GIB)}.get(kind, (4 * GIB, top))
+        ranges = {"low": (DATA_BASE, 64 * MIB), "mid": (64 * MIB, 4 * GIB)}
+        lo, hi = ranges.get(kind, (4 * GIB, top))
         return rng.randrange(-(-lo // align), (hi - size) // align) * align
 
     def alloc(self, size, align=PAGE):
