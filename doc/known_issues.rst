@@ -142,16 +142,9 @@ Verification
   proof of ``make formal`` (task ``m32``) shows that it is equivalent, but
   ``make mutants`` still counts it as a waived survivor, because the runner
   takes equivalence only from its own eqy proofs.
-- The acceptance tests (``dv/tests/test_accept.py``) leave these rules of
-  ``interface.rst`` untested at the top level: a reset while the ring is
-  halted or fatal, an AXI4-Lite read and write of one register in the same
-  cycle, a status bit set in the same cycle as its write-one-to-clear, a read
-  and a write error in the same cycle, a ring of 4,096 entries wrapped with
-  computing commands, and addresses between 64 MiB and 4 GiB (the bench
-  memory holds 64 MiB, and ``+addr_high`` only sets bits 39:32).
-- The model's register machine (``dv/model/smmodel/engine.py``) does not
-  drop descriptor address bits above ``AXI_ADDR_W`` and takes a
-  ``*_LOG2SIZE`` field above 12 as its value rather than as 12. The random
-  acceptance cases therefore give the model clean values and put the garbage
-  only into the bench's image, so these two rules are checked against the
-  bench alone.
+- ``interface.rst`` does not say which value a register read returns when
+  it is taken in the same cycle as a write to the same register, or that
+  either value may be returned. ``test_accept.py::test_interface_rule``
+  (``axil_write_read``) therefore accepts the old or the new value and only
+  logs the counts. On seed 1 all 88 such pairs were taken in one cycle, and
+  the read returned the new value in 16 of them.

@@ -1187,5 +1187,13 @@ task run_test(string name);
   else if (name == "set_write_while_halted") test_set_write_while_halted();
   else if (name == "fatal_after_command") test_fatal_after_command();
   else if (name == "in_place") test_in_place();
+  else if (name == "reset_while_stopped") test_reset_while_stopped();
+  else if (name == "axil_write_read_same_cycle") test_axil_write_read_same_cycle();
+  else if (name == "w1c_same_cycle") test_w1c_same_cycle();
+  else if (name == "rw_error_same_cycle") test_rw_error_same_cycle();
+  else if (name == "ring4096") test_ring4096();
+  else if (name == "error_rules") test_error_rules();
+  else if (name == "fatal_rules") test_fatal_rules();
+  else if (name == "stop_same_cycle") test_stop_same_cycle();
   else fail({"unknown test ", name});
 endtask

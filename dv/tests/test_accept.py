@@ -33,20 +33,21 @@ def memory_profile(seed):
     return args
 
 
-# build, seed, shape: logn choices, l choices or l_max, sets, commands, high address byte,
-# and the chance that the rings and the workspace move between two doorbells
+# build, seed, shape: logn choices, l choices or l_max, sets, commands, and the chance
+# that the rings and the workspace move between two doorbells. Every region is placed at
+# a random address of the 40-bit space (accept_cases.Case.pick_address).
 RANDOM_RUNS = [
     ("default", 101, dict(logn=[12, 13], sets=3, commands=3)),
     ("default", 102, dict(logn=[12, 13], sets=3, commands=3)),
     ("default", 103, dict(logn=[12, 13], l_max=5, sets=2, commands=4, move=1.0)),
-    ("default", 111, dict(logn=[12], l_max=4, sets=2, commands=2, high=0xA5)),
+    ("default", 111, dict(logn=[12], l_max=4, sets=2, commands=2)),
     ("default", 501, dict(logn=[14], l_max=2, sets=1, commands=1, first_op=OP_MUL)),
     ("default", 502, dict(logn=[14], l_max=3, sets=1, commands=1, first_op=OP_MUL_RELIN)),
     ("narrow", 401, dict(logn=[12, 13], l_max=4, sets=2, commands=2)),
     ("mid", 201, dict(logn=[12, 13], sets=2, commands=3)),
     ("mid", 202, dict(logn=[13], l=[4], sets=1, commands=2)),
     ("small", 301, dict(logn=[12], l=[2], sets=2, commands=3, move=1.0)),
-    ("small", 302, dict(logn=[12], l=[2], sets=1, commands=2, high=0x3C)),
+    ("small", 302, dict(logn=[12], l=[2], sets=1, commands=2)),
     ("b4", 701, dict(logn=[13], l=[2], sets=1, commands=1, first_op=OP_MUL_RELIN)),
     ("b4", 702, dict(logn=[14], l=[1], sets=1, commands=1, first_op=OP_MUL)),
     ("b8", 711, dict(logn=[14], l=[1], sets=1, commands=1, first_op=OP_MUL_RELIN)),
@@ -83,6 +84,13 @@ def run(binary, log, plusargs, timeout):
     return output
 
 
+def host_noise(seed):
+    """Unaligned register offsets and CTRL writes of RESUME and FATAL_CLEAR while running."""
+    rng = random.Random(seed * 7919 + 1)
+    return [f"+axil_unaligned_pct={rng.choice([0, 10, 30, 60])}",
+            f"+ctrl_noise_pct={rng.choice([0, 5, 20])}"]
+
+
 def random_param(build, seed, shape):
     marks = [pytest.mark.slow] if 14 in shape["logn"] else []
     return pytest.param(build, seed, shape, id=f"{build}-s{seed}", marks=marks)
@@ -93,9 +101,7 @@ def test_random_case(build, seed, shape, bench, sim_timeout):
     """Random sets, table placement, constant layout, rings and memory timing, bit-exact."""
     binary = bench(build)
     case_dir = random_case(build, seed, shape)
-    plusargs = [f"+case={case_dir}"] + memory_profile(seed) + seed_args(seed)
-    if "high" in shape:
-        plusargs.append(f"+addr_high={shape['high']:x}")
+    plusargs = [f"+case={case_dir}"] + memory_profile(seed) + host_noise(seed) + seed_args(seed)
     run(binary, BUILD / f"tb_{build}" / f"accept_s{seed}.log", plusargs, sim_timeout)
 
 
@@ -126,8 +132,9 @@ def test_directed(test, name, build, extra, bench, make_case, tb_seed, sim_timeo
         sim_timeout)
 
 
-# AXI errors and resets at random points of random cases: build, seed, shape, test
-ERROR_SHAPE = dict(logn=[12], l_max=4, sets=1, commands=2, first_op=OP_MUL_RELIN)
+# AXI errors and resets at random points of random cases: build, seed, shape, test. The
+# failed command runs again, so its output must not overlap its inputs.
+ERROR_SHAPE = dict(logn=[12], l_max=4, sets=1, commands=2, first_op=OP_MUL_RELIN, overlap=0)
 ERROR_RUNS = [
     ("default", 121, ERROR_SHAPE, "slverr_key_fetch"),
     ("default", 122, ERROR_SHAPE, "slverr_workspace_read"),
@@ -152,3 +159,53 @@ def test_random_error(build, seed, shape, test, bench, sim_timeout):
                 f"+err_resp={rng.choice([2, 3])}", f"+resets={rng.randint(1, 3)}"]
     plusargs += memory_profile(seed) + seed_args(seed)
     run(binary, BUILD / f"tb_{build}" / f"accept_{test}_s{seed}.log", plusargs, sim_timeout)
+
+
+# interface rules met at the top level: id, test, model case or None, build, extra plusargs
+INTERFACE_RUNS = [
+    ("reset_halted", "reset_while_stopped", "mulrelin_l1", "default", ["+stop=halted"]),
+    ("reset_fatal", "reset_while_stopped", "mulrelin_l4_d3", "mid", ["+stop=fatal"]),
+    ("axil_write_read", "axil_write_read_same_cycle", None, "default", []),
+    ("w1c_same_cycle", "w1c_same_cycle", None, "default", []),
+    ("rw_error", "rw_error_same_cycle", "mulrelin_l1", "default", []),
+    ("rw_error_mid", "rw_error_same_cycle", "mulrelin_l4_d3", "mid", ["+arm_after=200"]),
+    ("ring4096", "ring4096", "mulrelin_l1", "default",
+     ["+lat_min=1", "+lat_max=24", "+blat_max=8", "+poll_gap=4"]),
+    ("stop_same_cycle", "stop_same_cycle", None, "default", ["+axil_unaligned_pct=50"]),
+]
+
+
+@pytest.mark.parametrize("ident,test,name,build,extra", INTERFACE_RUNS,
+                         ids=[run[0] for run in INTERFACE_RUNS])
+def test_interface_rule(ident, test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
+    """Resets while stopped, accesses that meet in one cycle, and a wrapped 4,096-entry ring."""
+    binary = bench(build)
+    plusargs = [f"+test={test}"] + extra + seed_args(tb_seed)
+    if name is not None:
+        limits = BUILDS[build]
+        for spec in case_spec(name)["sets"]:
+            assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
+        plusargs.append(f"+case={make_case(name, tb_seed)}")
+    log = BUILD / f"tb_{build}" / f"accept_{ident}_s{tb_seed}.log"
+    run(binary, log, plusargs, sim_timeout)
+
+
+# RESUME, FATAL_CLEAR and the error registers on random cases: id, build, seed, shape, test,
+# extra plusargs
+RULE_RUNS = [
+    ("error_rules_key", "default", 131, ERROR_SHAPE, "error_rules", ["+target=key"]),
+    ("error_rules_ws_write", "mid", 231, dict(ERROR_SHAPE, logn=[13]), "error_rules",
+     ["+target=ws", "+write"]),
+    ("fatal_rules", "small", 331, ERROR_SHAPE, "fatal_rules", []),
+]
+@pytest.mark.parametrize("ident,build,seed,shape,test,extra",
+                         [pytest.param(*run, id=run[0]) for run in RULE_RUNS])
+def test_random_rule(ident, build, seed, shape, test, extra, bench, sim_timeout):
+    """RESUME and FATAL_CLEAR outside their states and the clearing of the error registers."""
+    binary = bench(build)
+    case_dir = random_case(build, seed, shape)
+    rng = random.Random(seed)
+    plusargs = [f"+test={test}", f"+case={case_dir}", f"+err_after={rng.randint(1, 60)}",
+                f"+err_resp={rng.choice([2, 3])}", f"+axil_unaligned_pct={rng.choice([10, 40])}"]
+    plusargs += extra + memory_profile(seed) + seed_args(seed)
+    run(binary, BUILD / f"tb_{build}" / f"accept_{ident}_s{seed}.log", plusargs, sim_timeout)
