@@ -37,33 +37,25 @@ Missed targets
   functions as plain Verilog models in their place. Flattening it for
   Verilator, or for Icarus with flops starting at X, was stopped at 12.3 GB
   while Yosys still read it. At the 27 kB per cell that the flattening of
-  sm_ntt took (7.9 GB for 293,057 cells), it needs about 40 GB. That netlist
-  also predates the sm_ntt fix for stages shorter than the twiddle warm-up.
-  We therefore checked the large units one at a time, each netlist in place
-  of its RTL (``GLS_UNITS=sm_ntt make gls`` and so on), with the model case
-  run from random initial state. Both checks pass with the netlist of sm_seq,
-  sm_ntt, sm_mac, sm_bconv, sm_spad or sm_cmd, and the model case ends in
-  231,005 cycles as with the RTL. sm_ntt and sm_mac were synthesized from the
-  current RTL for this, and sm_cmd and sm_seq earlier from the same RTL. For
-  sm_bconv and sm_spad we checked their modules from the netlist of the whole
-  layout build, put where the script looks for a unit netlist, since their
-  RTL has not changed since that synthesis. The sm_dma netlist was not run
-  again.
-  With the synthesized sm_cmd, sm_dma and sm_seq of the layout build in place
-  of their RTL (``GLS_UNITS="sm_cmd sm_dma sm_seq" make gls``), which between
-  them drive every control output, the reset check from X passes, but the
-  model case ``mulrelin_l1`` fails. The bench's ``a_wlast_beat`` assertion
-  (``dv/tb/sm_tb_chk.sv``) fires at 19,935 ns, about cycle 1,993, so WLAST of
-  the synthesized sm_dma does not fall on the last beat of the first write
-  burst that the bench checks. The RTL passes the same case and every other
-  test. The cause is not yet known. It may be a difference between the
-  simulated and the synthesized sm_dma write channel, which would corrupt
-  write bursts in silicon, or an effect of simulating the netlist, and it must
-  be found before tape-out.
+  sm_ntt took (7.9 GB for 293,057 cells), it needs about 40 GB. This was the
+  second attempt at the whole netlist, after Icarus was killed at 10.4 GB in
+  the first. We therefore checked every unit one at a time, its netlist in
+  place of its RTL (``GLS_UNITS=sm_ntt make gls`` and so on), and both checks
+  pass with each of the seven units and with sm_cmd, sm_dma and sm_seq
+  together (README). For sm_bconv and sm_spad we checked their modules from
+  the netlist of the whole layout build, put where the script looks for a
+  unit netlist, since their RTL has not changed since that synthesis. The
+  other units were synthesized from the current RTL.
 
 Verification
 ------------
 
+- In Icarus, started from X with the cell models, bit 1 of ``count_reg[16]``
+  in the read-side transfer table of the sm_dma netlist stays X through reset.
+  Its next value has the form (~a & a) | ... with ``a`` taken from the flop
+  itself, which a four-valued simulator cannot resolve, while the circuit
+  resets it. It is not a control output, so the reset check passes, but a
+  gate-level bench that compares such internal values must expect it.
 - The read-before-write proof has an unbounded part on the scoreboard and the
   ready bits at a reduced size, and a bounded part on the whole of sm_seq to
   40 cycles from reset. That is half of the smallest command (80 cycles for
