@@ -74,8 +74,9 @@ module sm_tb_chk #(
 
   // Reset is synchronous, so outputs only go quiet from the second edge
   // that samples rst_n low. The first cycle out of reset may carry a
-  // transfer again.
-  logic reset_q;
+  // transfer again. The flop starts clear because the bench starts from
+  // random state and the first edge may not check the outputs yet.
+  logic reset_q = 1'b0;
   always @(posedge clk) reset_q <= !rst_n;
 
   // open transfers

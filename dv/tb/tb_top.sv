@@ -33,11 +33,10 @@ module tb_top
   } set_t;
 
   // clock and reset
-  logic            clk;
+  logic            clk = 1'b0;
   logic            rst_n = 1'b0;
-  longint unsigned cycle;
+  longint unsigned cycle = 0;
 
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;

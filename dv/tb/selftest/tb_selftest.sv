@@ -30,11 +30,10 @@ module tb_selftest
     logic [AXI_DATA_W-1:0] data[$];
   } burst_t;
 
-  logic            clk;
-  logic            rst_n;
-  longint unsigned cycle;
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  longint unsigned cycle = 0;
 
-  initial clk = 1'b0;
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
