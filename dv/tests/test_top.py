@@ -26,7 +26,8 @@ def simulate(binary, log, plusargs, timeout):
 
 
 def seed_args(seed):
-    return [f"+seed={seed}", f"+verilator+seed+{seed}"]
+    # every 4-state variable without a declared value starts random, drawn from the seed
+    return [f"+seed={seed}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
 
 
 def is_slow(name):

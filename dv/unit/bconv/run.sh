@@ -43,6 +43,7 @@ run() {
   shift 3
   log="$BUILD/run_${name}_${scen}_$seed.log"
   "$BUILD/obj_$name/tb" +vec="$BUILD/vec/$scen" +seed="$seed" "$@" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"${log%.log}.cov.dat" > "$log" 2>&1
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
   if [ -z "$line" ]; then

@@ -42,7 +42,7 @@ for config in "${configs[@]}"; do
       --butterflies "$butterflies" --logn-max "$logn_max" --l-max "$l_max" \
       --data-w "$data_w" --addr-w "$addr_w"
     log="$vec/sim.log"
-    if "$obj/tb_cmd" +vec="$vec" +verilator+seed+"$seed" \
+    if "$obj/tb_cmd" +vec="$vec" +verilator+seed+"$seed" +verilator+rand+reset+2 \
       +verilator+coverage+file+"$vec/sim.cov.dat" >"$log" 2>&1; then
       status=0
     else

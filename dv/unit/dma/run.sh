@@ -23,7 +23,8 @@ for width in 256 128; do
     fail=$((fail + 1))
     continue
   fi
-  "$obj/tb_dma" +seed=$seed +verilator+coverage+file+"$build/w$width.cov.dat" >"$log" 2>&1
+  "$obj/tb_dma" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$build/w$width.cov.dat" >"$log" 2>&1
   status=$?
   grep -E '^(PASS|FAIL)|rate|transfers|interleaved|cut short|tb:|mem:|spad:|Assertion|sm_dma_chk' "$log" | head -60
   p=$(grep -c '^PASS' "$log")

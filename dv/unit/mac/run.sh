@@ -60,6 +60,7 @@ run_bench() {
   for seed in $seeds; do
     log=$dir/seed$seed.log
     "$dir/V$top" +seed="$seed" +vectors="$build/vectors$seed.hex" \
+      +verilator+seed+"$seed" +verilator+rand+reset+2 \
       +verilator+coverage+file+"$dir/seed$seed.cov.dat" > "$log" 2>&1
     status=$?
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)

@@ -45,6 +45,7 @@ for config in $CONFIGS; do
     for seed in $SEEDS; do
       log="$out/$name.$seed.log"
       timeout 600 "$out/obj/tb_seq" +case="$out/cases/$name" +seed="$seed" \
+        +verilator+seed+"$seed" +verilator+rand+reset+2 \
         +verilator+coverage+file+"${log%.log}.cov.dat" > "$log" 2>&1 || true
       result=$(grep '^RESULT ' "$log" | tail -n 1)
       if [ -z "$result" ]; then
@@ -67,6 +68,7 @@ perf_case="$BUILD/14_8/cases/relin_l8_d2_k10"
 if [ -d "$perf_case" ]; then
   log="$BUILD/14_8/perf.log"
   timeout 900 "$BUILD/14_8/obj/tb_seq" +case="$perf_case" +seed=1 +perf \
+    +verilator+seed+1 +verilator+rand+reset+2 \
     +verilator+coverage+file+"${log%.log}.cov.dat" > "$log" 2>&1 || true
   grep '^PERF' "$log" || true
   if grep -q '^RESULT 1 0' "$log"; then

@@ -33,7 +33,8 @@ for config in $configs; do
   fi
   for seed in $seeds; do
     log=$dir/seed$seed.log
-    "$dir/Vtb_spad" +seed="$seed" +verilator+coverage+file+"$dir/seed$seed.cov.dat" > "$log" 2>&1
+    "$dir/Vtb_spad" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      +verilator+coverage+file+"$dir/seed$seed.cov.dat" > "$log" 2>&1
     status=$?
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
     if [ $status -ne 0 ] || [ -z "$line" ]; then
