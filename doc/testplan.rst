@@ -8,6 +8,12 @@ the RTL. This page lists what each test shows and the cover points that the
 coverage run must hit. The status of each item is kept in
 ``known_issues.rst`` and the README, not here.
 
+Every simulation of ``make test`` starts from random state. The top-level
+tests and the unit run scripts pass ``+verilator+rand+reset+2`` with the run's
+``+verilator+seed+N``, so every 4-state variable of the design that no reset
+sets starts at a value drawn from the seed, while the bench's own state is
+declared or reset.
+
 Top level
 ---------
 
