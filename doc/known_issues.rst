@@ -62,47 +62,26 @@ Verification
   MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about a
   minute on the 40th cycle and each further cycle costs about a third more.
   The rest of every program is checked in simulation by ``sm_seq_order_chk``.
-- ``make formal`` does not meet its aim of about 10 minutes on four cores. It
-  took 15 minutes 27 seconds with ``JOBS=8`` in the last CI run. Since then
-  the bounded read-before-write tasks were cut down (``dv/formal/README.rst``),
-  and one run with ``JOBS=3`` on a shared 8-core machine at a load average of
-  about 16 took 29 minutes 37 seconds and 40 minutes of CPU time. Of that wall
-  time the reducer range proof over 255 primes took 8.5 minutes, the sampled
-  reducer value proof 7.3, the read-before-write proof 6.2, the NTT bank proof
-  4.5 and the MAC fold proof 2.6.
-- CI does not meet its aim of half an hour. Its last complete run, with the
-  targets one after another, took 63 minutes on 8 cores shared with a
-  gate-level build. We then ran the test suite alone on four cores
-  (``make test COVERAGE=1 JOBS=4`` under ``taskset`` on four cores of an
-  8-core machine that other jobs kept at a load average of 13 to 19). All 157
-  items passed in 118.7 minutes of wall clock and 200 CPU minutes, of which 36
-  went to the builds and 141 to the simulations
-  (``python3 dv/tests/cpu_report.py``). The other jobs took about half of each
-  core, so the suite ran at about 1.7 cores. Its tail was the acceptance runs,
-  which were ranked last, and the three on the lmax3, lmax6 and lmax5 models,
-  then compiled at -O0, took 850, 639 and 308 CPU seconds. The last item
-  started at 112.3 minutes, and the workers stood idle for 32.5 worker-minutes
-  at the end. Run one after another on four free cores, the suite needs at
-  least 50 minutes (its CPU time over four), ``formal`` at least 20 more
-  (``slot_free`` alone, and 29 minutes in an earlier run with ``JOBS=4``) with
-  three cores idle for most of its last task, and the mutants (about 30 CPU
-  minutes) and lint and elab (about 5 CPU minutes) at least 9 more, so CI needed
-  at least about 80 minutes there, and more by each target's idle tail.
-- Since then every model is compiled at -Os, the acceptance runs are ranked by
-  their parameter sets, and ``make ci`` runs lint, elab, ``formal`` and the
-  mutants beside the suite, so that CI is bound mainly by the total CPU time
-  over the cores. With the lmax acceptance runs about seven times shorter at
-  -Os and three -Os builds in place of -O0 ones, that is about 300 CPU
-  minutes (suite about 180, proofs about 88 by the task times in
-  ``dv/formal/README.rst``, mutants 30), or about 75 minutes on four free cores
-  and 40 on eight. These are estimates, not measurements. One run of
-  ``make ci JOBS=4`` on the same four cores was started at the end of our
-  time, at a load average of 11 to 22. Lint and elab passed beside the suite
-  in 2.7 and 2.0 minutes, and after 24 minutes the proofs had reached
-  ``ntt_banks`` while the suite, at its lower priority, was still compiling
-  its first four models. That run had not ended when this was written, so CI
-  has not yet been measured with these changes. On two cores CI would still
-  need about 150 minutes and miss the 120-minute limit.
+- ``make formal`` does not meet its aim of about 10 minutes on four cores.
+  The bounded read-before-write tasks were cut down (``dv/formal/README.rst``),
+  and in the last CI run it took 22 minutes 44 seconds with ``JOBS=4`` beside
+  the test suite on 8 cores. Alone with ``JOBS=3`` on a shared 8-core machine
+  at a load average of about 16 it took 29 minutes 37 seconds and 40 minutes
+  of CPU time, of which the reducer range proof over 255 primes took 8.5
+  minutes of wall time, the sampled reducer value proof 7.3, the
+  read-before-write proof 6.2, the NTT bank proof 4.5 and the MAC fold proof
+  2.6.
+- CI does not meet its aim of half an hour. Its last run of ``.ci/run`` on a
+  clean clone took 46.5 minutes on 8 cores, with the targets side by side
+  (``make ci``): the 173 tests took 46 minutes 24 seconds, and ``formal``
+  (22.8 minutes) and then the mutants (23.7 minutes) ran beside them. The
+  suite used 239 CPU minutes (``python3 dv/tests/cpu_report.py``), 69 of them
+  for the builds of its ten tb_top models, which are now compiled at -Os and
+  hold the first 20 minutes of the run. Before the targets ran side by side,
+  CI took 63 minutes on 8 cores. On two cores CI has not been run to the
+  end. From the CPU time of the suite, the proofs (about 88 CPU minutes by
+  the task times in ``dv/formal/README.rst``) and the mutants (about 30), it
+  would need about 180 minutes there and miss the 120-minute limit.
 - The command-ring proof is of safety only (no entry skipped, repeated or
   recorded out of order). That every pending entry is eventually recorded is
   shown in simulation, not proven.
