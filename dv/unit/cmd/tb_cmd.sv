@@ -1080,27 +1080,21 @@ module tb_cmd;
     check_true($sformatf("%s (cmd %0d)", what, index), cur > index);
   endtask
 
-  // A RESUME (or a FATAL_CLEAR) whose response handshake falls in the cycle
-  // of the record write response that halts the ring (or fails) is ignored.
-  task automatic ctrl_same_cycle_as_record(input int index);
-    bit together;
-    logic [31:0] data;
-    logic [31:0] value;
-    value = v_rec_err(index) ? 32'h5 : 32'h3;
-
-    // room for the record
-    read_value(R_CPL_TAIL, data);
-    write_ok(R_CPL_HEAD, data);
-
+  // Holds the next record write and releases it so that the response of a
+  // register write falls in the cycle of the record's write response. Returns
+  // whether it did, and the record's error flag in that cycle.
+  task automatic write_in_record_cycle(input logic [15:0] addr, input logic [31:0] value,
+                                       input string what, output bit together,
+                                       output bit record_err);
     hold_done = 1;
     while (wr_state != 1) @(posedge clk);
     @(negedge clk);
-    s_axil_awaddr  = R_CTRL;
+    s_axil_awaddr  = addr;
     s_axil_wdata   = value;
     s_axil_awvalid = 1'b1;
     s_axil_wvalid  = 1'b1;
     @(posedge clk);
-    check_true("CTRL write accepted", s_axil_awready && s_axil_wready);
+    check_true({what, " accepted"}, s_axil_awready && s_axil_wready);
     @(negedge clk);
     s_axil_awvalid = 1'b0;
     s_axil_wvalid  = 1'b0;
@@ -1110,10 +1104,27 @@ module tb_cmd;
     @(negedge clk);
     s_axil_bready = 1'b1;
     @(posedge clk);
-    together = s_axil_bvalid && d_wr_done;
-    check_true($sformatf("CTRL response in the record cycle (cmd %0d)", index), together);
+    together   = s_axil_bvalid && d_wr_done;
+    record_err = d_wr_err;
     @(negedge clk);
     s_axil_bready = 1'b0;
+  endtask
+
+  // A RESUME (or a FATAL_CLEAR) whose response handshake falls in the cycle
+  // of the record write response that halts the ring (or fails) is ignored.
+  task automatic ctrl_same_cycle_as_record(input int index);
+    bit together;
+    bit record_err;
+    logic [31:0] data;
+    logic [31:0] value;
+    value = v_rec_err(index) ? 32'h5 : 32'h3;
+
+    // room for the record
+    read_value(R_CPL_TAIL, data);
+    write_ok(R_CPL_HEAD, data);
+
+    write_in_record_cycle(R_CTRL, value, "CTRL write", together, record_err);
+    check_true($sformatf("CTRL response in the record cycle (cmd %0d)", index), together);
     wait_cycles(5);
     read_value(R_STATUS, data);
     if (v_rec_err(index)) begin
@@ -1358,29 +1369,10 @@ module tb_cmd;
   // a W1C of RECORD in the same cycle as a record completes leaves it set
   task automatic record_and_w1c_same_cycle();
     bit together;
+    bit record_err;
     logic [31:0] data;
-    hold_done = 1;
-    while (wr_state != 1) @(posedge clk);
-    @(negedge clk);
-    s_axil_awaddr  = R_IRQ_STATUS;
-    s_axil_wdata   = 32'h1;
-    s_axil_awvalid = 1'b1;
-    s_axil_wvalid  = 1'b1;
-    @(posedge clk);
-    check_true("W1C accepted", s_axil_awready && s_axil_wready);
-    @(negedge clk);
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid  = 1'b0;
-    while (!s_axil_bvalid) @(posedge clk);
-    @(negedge clk);
-    hold_done = 0;
-    @(negedge clk);
-    s_axil_bready = 1'b1;
-    @(posedge clk);
-    together = s_axil_bvalid && d_wr_done && !d_wr_err;
-    check_true("W1C response in the record cycle", together);
-    @(negedge clk);
-    s_axil_bready = 1'b0;
+    write_in_record_cycle(R_IRQ_STATUS, 32'h1, "W1C", together, record_err);
+    check_true("W1C response in the record cycle", together && !record_err);
     read_value(R_IRQ_STATUS, data);
     check_true("RECORD set in the W1C cycle stays set", data[0]);
   endtask
