@@ -69,7 +69,7 @@ class Machine:
     # memory
 
     def spans(self, start, count):
-        """(array, first index, offset into the request, length) pieces of a word range."""
+        """(array, first index, offset into the request, length, page) pieces of a word range."""
         low = len(self.mem)
         done = 0
         while done < count:
