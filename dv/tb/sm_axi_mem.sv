@@ -567,16 +567,19 @@ module sm_axi_mem
     end
   endfunction
 
+  // an older burst of the same ID is queued ahead of entry index
+  function automatic bit behind_same_id(ref burst_t queue[$], input int index);
+    for (int j = 0; j < index; j++) if (queue[j].id == queue[index].id) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Oldest burst of each ID only, so beats and responses of one ID stay in order
   function automatic int pick(ref burst_t queue[$]);
     int candidates[$];
     foreach (queue[i]) begin
-      bit older_same_id;
       if (queue[i].ready_cycle > cycle) continue;
       if (err_hold && queue[i].resp != RESP_OKAY && queue[i].beat == 0) continue;
-      older_same_id = 1'b0;
-      for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1'b1;
-      if (!older_same_id) candidates.push_back(i);
+      if (!behind_same_id(queue, i)) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1)];
@@ -585,12 +588,9 @@ module sm_axi_mem
   // oldest ready error burst of its ID that has not started, or -1
   function automatic int pick_error(ref burst_t queue[$]);
     foreach (queue[i]) begin
-      bit older_same_id;
       if (queue[i].ready_cycle > cycle || queue[i].resp == RESP_OKAY || queue[i].beat != 0)
         continue;
-      older_same_id = 1'b0;
-      for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1'b1;
-      if (!older_same_id) return i;
+      if (!behind_same_id(queue, i)) return i;
     end
     return -1;
   endfunction
