@@ -117,38 +117,38 @@ effect and response. For example a read at 0x0016 returns ``IRQ_ENABLE``, and
 a write to 0x0403 writes the whole ``P`` word of prime-table entry 0 (or is
 refused with SLVERR while the tables are locked).
 
-=========== ================== ====== ======= =============================================
-Offset      Name               Access Reset   Description
-=========== ================== ====== ======= =============================================
+=========== ================== ====== ========== =============================================
+Offset      Name               Access Reset      Description
+=========== ================== ====== ========== =============================================
 0x0000      ``ID``             RO     0x534D0100 Block identifier and version
-0x0004      ``BUILD``          RO     build   ``[7:0]`` BUTTERFLIES, ``[11:8]`` LOGN_MAX,
-                                              ``[15:12]`` L_MAX, ``[23:16]`` AXI_DATA_W/8
-0x0008      ``CTRL``           RW/W1S 0       ``[0]`` ENABLE (RW), ``[1]`` RESUME (W1S),
-                                              ``[2]`` FATAL_CLEAR (W1S)
-0x000C      ``STATUS``         RO     0       ``[0]`` ACTIVE, ``[1]`` RUNNING, ``[2]`` HALTED,
-                                              ``[3]`` FATAL
-0x0010      ``IRQ_STATUS``     W1C    0       ``[0]`` RECORD, ``[1]`` HALT, ``[2]`` FATAL
-0x0014      ``IRQ_ENABLE``     RW     0       Same bits as ``IRQ_STATUS``
-0x0018      ``ERR_INFO``       RO     0       ``[1:0]`` response (2 SLVERR, 3 DECERR),
-                                              ``[4]`` write channel, ``[8]`` valid
-0x0020      ``ERR_ADDR_LO``    RO     0       Address of the first failing burst, bits 31:0
-0x0024      ``ERR_ADDR_HI``    RO     0       Bits AXI_ADDR_W-1:32
-0x0040      ``CMD_BASE_LO``    RW     0       Command ring base, bits 31:0
-0x0044      ``CMD_BASE_HI``    RW     0       Command ring base, upper bits
-0x0048      ``CMD_LOG2SIZE``   RW     0       ``[3:0]`` log2 of the ring's entry count, 0 to 12
-0x004C      ``CMD_TAIL``       RW     0       Producer index, written by the host (doorbell)
-0x0050      ``CMD_HEAD``       RO     0       Consumer index of the engine
-0x0060      ``CPL_BASE_LO``    RW     0       Completion ring base, bits 31:0
-0x0064      ``CPL_BASE_HI``    RW     0       Completion ring base, upper bits
-0x0068      ``CPL_LOG2SIZE``   RW     0       ``[3:0]`` log2 of the ring's entry count, 1 to 12
-0x006C      ``CPL_HEAD``       RW     0       Consumer index, written by the host
-0x0070      ``CPL_TAIL``       RO     0       Producer index of the engine
-0x0080      ``WS_BASE_LO``     RW     0       Workspace base, bits 31:0
-0x0084      ``WS_BASE_HI``     RW     0       Workspace base, upper bits
-0x0100      ``SET[s]``         RW     0       Parameter set s (0 to 7) at 0x0100 + 32 s
-0x0400      ``PRIME[e]``       RW     undef   Prime table entry e (0 to 31) at 0x0400 + 32 e
-0x8000      ``CONST[i]``       RW     undef   Constant RAM word i (0 to 8191) at 0x8000 + 4 i
-=========== ================== ====== ======= =============================================
+0x0004      ``BUILD``          RO     build      ``[7:0]`` BUTTERFLIES, ``[11:8]`` LOGN_MAX,
+                                                 ``[15:12]`` L_MAX, ``[23:16]`` AXI_DATA_W/8
+0x0008      ``CTRL``           RW/W1S 0          ``[0]`` ENABLE (RW), ``[1]`` RESUME (W1S),
+                                                 ``[2]`` FATAL_CLEAR (W1S)
+0x000C      ``STATUS``         RO     0          ``[0]`` ACTIVE, ``[1]`` RUNNING, ``[2]`` HALTED,
+                                                 ``[3]`` FATAL
+0x0010      ``IRQ_STATUS``     W1C    0          ``[0]`` RECORD, ``[1]`` HALT, ``[2]`` FATAL
+0x0014      ``IRQ_ENABLE``     RW     0          Same bits as ``IRQ_STATUS``
+0x0018      ``ERR_INFO``       RO     0          ``[1:0]`` response (2 SLVERR, 3 DECERR),
+                                                 ``[4]`` write channel, ``[8]`` valid
+0x0020      ``ERR_ADDR_LO``    RO     0          Address of the first failing burst, bits 31:0
+0x0024      ``ERR_ADDR_HI``    RO     0          Bits AXI_ADDR_W-1:32
+0x0040      ``CMD_BASE_LO``    RW     0          Command ring base, bits 31:0
+0x0044      ``CMD_BASE_HI``    RW     0          Command ring base, upper bits
+0x0048      ``CMD_LOG2SIZE``   RW     0          ``[3:0]`` log2 of the ring's entry count, 0 to 12
+0x004C      ``CMD_TAIL``       RW     0          Producer index, written by the host (doorbell)
+0x0050      ``CMD_HEAD``       RO     0          Consumer index of the engine
+0x0060      ``CPL_BASE_LO``    RW     0          Completion ring base, bits 31:0
+0x0064      ``CPL_BASE_HI``    RW     0          Completion ring base, upper bits
+0x0068      ``CPL_LOG2SIZE``   RW     0          ``[3:0]`` log2 of the ring's entry count, 1 to 12
+0x006C      ``CPL_HEAD``       RW     0          Consumer index, written by the host
+0x0070      ``CPL_TAIL``       RO     0          Producer index of the engine
+0x0080      ``WS_BASE_LO``     RW     0          Workspace base, bits 31:0
+0x0084      ``WS_BASE_HI``     RW     0          Workspace base, upper bits
+0x0100      ``SET[s]``         RW     0          Parameter set s (0 to 7) at 0x0100 + 32 s
+0x0400      ``PRIME[e]``       RW     undef      Prime table entry e (0 to 31) at 0x0400 + 32 e
+0x8000      ``CONST[i]``       RW     undef      Constant RAM word i (0 to 8191) at 0x8000 + 4 i
+=========== ================== ====== ========== =============================================
 
 Index registers hold ``log2size`` bits. The upper bits of a written index are
 ignored and read as zero. Ring base registers take effect when the ring is
