@@ -1,12 +1,6 @@
 Sulmona-FHE design
 ==================
 
-This page explains how the engine computes a command, for a colleague who
-joins the design. The externally visible behaviour and every arithmetic format
-are in ``interface.rst``. Here we cover the units, what passes between them,
-how the hardware computes each step, and the reasons for the less obvious
-choices.
-
 Overview
 --------
 
@@ -15,7 +9,9 @@ held in scratchpad slots (LOAD, STORE, NTT, INTT, TENSOR, KEYIP, FINISH). A
 column pass streams coefficient tiles of many limbs through the base converter
 (LIFT, SCALE_A, SCALE_B, MODUP, PCONV). sm_seq expands the command into passes,
 puts each on the queue of the unit that runs it, and starts a pass once the
-scoreboard says its inputs are complete and its outputs free.
+scoreboard says its inputs are complete and its outputs free. What software
+sees, and the arithmetic of every result, is specified in ``interface.rst`` and
+not repeated here.
 
 .. code-block:: text
 
@@ -37,11 +33,10 @@ scoreboard says its inputs are complete and its outputs free.
                          +--------+---------+--------+--------+
                                    scratchpad ports
 
-Everything runs on one clock. The pipelines are cut for 360 MHz on ASAP7, so
-no stage holds more than one 32x32 multiply or one adder wider than 64 bits,
-and a stage with a 32x32 multiply registers its product before any
-carry-propagate add. Every modular multiply is an ``sm_modmul``. Each unit is
-split into the submodules below.
+Everything runs on one clock. To meet 360 MHz on ASAP7, no pipeline stage
+holds more than one 32x32 multiply or one adder wider than 64 bits, and a stage
+with a 32x32 multiply registers its product before any carry-propagate add.
+All modular multiplies use ``sm_modmul``. The units contain these submodules:
 
 =========== =================================================================
 Unit        Submodules
@@ -69,10 +64,8 @@ sm_bconv    ``sm_bconv_ctl``, ``sm_bconv_tiles``, ``sm_bconv_feed``,
 Arithmetic
 ----------
 
-The results are defined in Arithmetic in ``interface.rst``. This section shows
-the number formats inside the engine and how each one stays within the
-pipelining rules. Residues are 32-bit words holding values below p, with
-``2^30 < p < 2^31``.
+Residues are 32-bit words below p. Some values inside the engine are wider,
+and each of them is cut into stages that keep to the rules above.
 
 Barrett multiplier
 ~~~~~~~~~~~~~~~~~~
@@ -100,7 +93,7 @@ carry-propagate subtraction.
 
 Modular sums and differences (butterflies, MAC pre-adds, FINISH) form both
 candidates, ``a + b`` and ``a + b - p`` or ``a - b`` and ``a - b + p``, from
-the operands in parallel and select by the borrow, so each candidate needs one
+the operands in parallel and select by the borrow. Each candidate needs one
 33-bit add.
 
 Lazy sums and wide reducers
@@ -116,10 +109,10 @@ Multiply-accumulate.
 
 The converter accumulator in each processing element is 67 bits per lane. A
 62-bit part takes the 62-bit products, and the carries out of bit 62 are
-counted in a 5-bit field that the carry joins one cycle late, so the adder is
-62 bits wide. Sixteen products fit (below 2^66). ``sm_scale_red`` reduces the
-sum modulo the output prime y together with the correction of the conversion,
-folding these terms:
+counted in a 5-bit field that the carry joins one cycle late. The adder is
+therefore 62 bits wide. Sixteen products fit (below 2^66). ``sm_scale_red``
+reduces the sum modulo the output prime y together with the correction of the
+conversion, folding these terms:
 
 ======== ===================== ==============================================
 Term     Source                Added as
@@ -132,8 +125,8 @@ Term     Source                Added as
 
 Stage 1 of the reducer forms the three products, stage 2 adds the four terms
 into a value below 2^62, and stages 3 to 5 are the Barrett steps of
-``sm_modred`` with ``x[61:30]``. ``e`` is taken as ``-(y mu) mod 2^32``, which
-equals ``2^62 - y floor(2^62 / y)`` because that value is below 2^32, so only
+``sm_modred`` with ``x[61:30]``. We take ``e`` as ``-(y mu) mod 2^32``. This
+equals ``2^62 - y floor(2^62 / y)`` because that value is below 2^32, and only
 the low half of ``y mu`` is needed when the constants are loaded. The
 correction ``-v C_m`` is added as ``v (y - C_m)`` so that every term is
 positive.
@@ -180,9 +173,9 @@ Digit split
 sm_seq divides l by dnum by repeated subtraction, one step per cycle, giving
 ``small = floor(l / dnum)`` and ``extra = l mod dnum``, and sets
 ``alpha = small + (extra != 0)``. Digit d starts at q limb
-``d small + min(d, extra)`` and holds ``small + (d < extra)`` limbs. For
-l = 8 and dnum = 5 this gives small 1 and extra 3, digits of 2, 2, 2, 1 and 1
-limbs starting at limbs 0, 2, 4, 6 and 7, and alpha = 2.
+``d small + min(d, extra)`` and holds ``small + (d < extra)`` limbs. The
+example of l = 8 and dnum = 5 in ``interface.rst`` gives small 1 and extra 3,
+and its digits start at limbs 0, 2, 4, 6 and 7.
 
 Passes and the program
 ----------------------
@@ -234,14 +227,15 @@ Software pipelining
 ~~~~~~~~~~~~~~~~~~~
 
 We skew both loops by one index. Step j issues the forward work of index j
-and the inverse work of index j - 1, so the NTT queue holds the four forward
+and the inverse work of index j - 1. The NTT queue then holds the four forward
 NTTs of j ahead of the three INTTs of j - 1, and sm_ntt runs them while TENSOR
 j - 1 is still in sm_mac. Key switching does the same with KEYIP. We load and
 transform the key limbs of the first P index before SCALE c2, so that sm_ntt
 has work while SCALE c2 and the MODUPs hold up key switching. c2 is scaled
 first because MODUP needs it. PCONV is issued right after the stores of the
-last P index, so it runs while the q indices are transformed, and each q limb
-is finished right after its inverse NTT. No column pass is left at the end of the command.
+last P index and runs while the q indices are transformed, and each q limb is
+finished right after its inverse NTT. No column pass is left at the end of the
+command.
 
 KEYIP works in chunks of two digits (``KEY_CHUNK``), because three operands per
 digit and two accumulators must fit in the data slots. A chunk after the first
@@ -272,15 +266,15 @@ Slots       Group Tensor loop                             Key switching
 
 An NTT owns the whole group of its slot. The tensor order LOAD a0, NTT a0,
 LOAD a1, NTT a1, LOAD b0 therefore alternates between groups 0 and 1 (or 2 and
-3), so every LOAD goes to a group the running NTT does not own. The index
+3), and no LOAD goes to the group of the running NTT. The index
 parity switches the tensor quad and the accumulator pair, so that the loads and
 NTTs of index j + 1 can proceed while TENSOR, INTT and STORE of index j still
 hold the other set.
 
 Workspace limbs follow Workspace in ``interface.rst``. At command start sm_seq
-computes the first limb of every region (``reg_ten`` to ``reg_conv``) from l, k,
-dnum and alpha, and every pass names its memory operands as a base (a, b, key,
-out or workspace), a first limb and a limb count.
+computes the first limb of each region (``reg_ten`` to ``reg_conv``) from l, k,
+dnum and alpha. A pass names each memory operand as a base (a, b, key, out or
+workspace), a first limb and a limb count.
 
 Unit contracts
 --------------
@@ -296,17 +290,15 @@ high a unit accepts no pass, drops the running and accepted passes without a
 ``pass_done``, and raises ``idle`` once it has no request outstanding at the
 scratchpad or at sm_dma. ``idle`` is also high whenever a unit has nothing to
 do. While ``abort`` is high a unit may withdraw a transfer request at sm_dma
-that has not been accepted. sm_seq lowers ``abort`` only after every unit and sm_dma report idle, then
-clears its scoreboard and reports the AXI error. This way no pass of a failed
-command can finish during the next one.
+that has not been accepted. sm_seq lowers ``abort`` only after all units and
+sm_dma report idle, and then clears its scoreboard and reports the AXI error.
 
 A limb pass is done when its last scratchpad write has been accepted. A column
 pass is done when every output write has its write response. sm_ntt, sm_mac and
 sm_bconv raise ``pass_done`` one cycle after that point and never while
-``abort`` is high. sm_ntt accepts its next pass as soon as its seed engine has
-prepared the last stage of the running one, early in the second-to-last stage,
-so that the next pass's seeds are ready when it starts. The other units take
-one pass at a time.
+``abort`` is high. sm_ntt accepts its next pass early in the second-to-last
+stage of the running one, as described under Pass overlap and ownership. The
+other units take one pass at a time.
 
 MAC passes name their slots in eight nibbles of ``pass_slots`` (nibble i is
 bits ``4i + 3`` to ``4i``). Outputs may share a slot with an input, because
@@ -371,22 +363,18 @@ banks, and so do the four words ``w, w ^ 2^a, w ^ 2^b, w ^ 2^a ^ 2^b`` when a
 and b have different parity. An NTT stage therefore reads its four words per
 cycle from four banks.
 
-Slots 0 to 9 carry limbs, slots 10 and 11 are the column input tiles, 12 and 13
-the column output tiles, and 14 and 15 (group 7) are the NTT's ping-pong
-partner.
-
 DMA transfers
 ~~~~~~~~~~~~~
 
 A transfer moves ``words`` 256-bit words between memory at ``addr`` and a slot
 starting at word ``word``. Port 0 belongs to sm_seq (LOAD, STORE) and port 1 to
 sm_bconv (tiles). The tag is returned unchanged with the completion. sm_seq
-tags a transfer with its direction and slot, and sm_bconv with its tile
-buffer. A port accepts transfers back to back and they may complete
-in any order, identified by their tag. A read transfer completes
-(``x_rd_done``) once the last of its words has been accepted by the scratchpad,
-not when its last beat arrives, because a beat can wait for its bank. A write
-transfer completes (``x_wr_done``) once every burst has its write response.
+tags a transfer with its direction and slot, and sm_bconv with its tile buffer.
+A port accepts transfers back to back and they may complete in any order,
+identified by their tag. A read transfer completes (``x_rd_done``) once the
+last of its words has been accepted by the scratchpad, and not when its last
+beat arrives, because a beat can wait for its bank. A write transfer completes
+(``x_wr_done``) once every burst has its write response.
 
 The descriptor port reads a 64-byte descriptor and returns its two words in
 order on ``d_rdata``, then ``d_rd_done``. The record port writes one 32-byte
@@ -398,11 +386,11 @@ failing transfer, and sm_seq waits three cycles after the last completion of a
 command before it reports done. While ``abort`` is high sm_dma accepts no
 transfer, drops transfers whose bursts are not yet issued, lets issued bursts
 finish (issued write addresses still get all their data beats) and raises
-``idle`` when nothing is outstanding. A transfer cut short by the abort never
-completes, so a unit must not wait for its completion during an abort. Once an
-error is captured, sm_dma issues no new transfer burst until ``err_clear``,
-because the output region must see no write after the error. The descriptor
-and record port is not affected by ``abort`` or by a captured error.
+``idle`` when nothing is outstanding. A transfer cut short by the abort does
+not complete, and a unit must not wait for its completion during an abort. Once
+an error is captured, sm_dma issues no new transfer burst until ``err_clear``,
+because the output region must see no write after the error. The descriptor and
+record port is not affected by ``abort`` or by a captured error.
 
 Column passes
 ~~~~~~~~~~~~~
@@ -450,7 +438,7 @@ t + 3 Output register, ``c_rd_valid``
 ===== ============================================================
 
 For example, word 1234 of slot 5 sits in group 2. The 2-bit digits of 1234 are
-2, 0, 1, 3, 0 and 1 from the bottom, whose XOR is 1, so the word is in bank 1 of
+2, 0, 1, 3, 0 and 1 from the bottom, whose XOR is 1. The word is in bank 1 of
 the group (bank 9 overall) at row ``{1, 1234 >> 2}``, which is row 820 at
 ``LOGN_MAX`` = 14.
 
@@ -468,8 +456,8 @@ Lane Word 2-bit digits Bank Row  Butterfly input
 3    97   1, 0, 2, 1   2    24   lower, pair 2
 ==== ==== ============ ==== ==== ==================================
 
-The words differ in bits 6 and 5, which have different parity, so they fall in
-four banks. All 16 butterflies of the cycle share the twiddle of group 0,
+The words differ in bits 6 and 5, which have different parity, and they fall
+in four banks. All 16 butterflies of the cycle share the twiddle of group 0,
 ``psi^brv(16)``. Ten cycles later the results go to the same word indices in
 group 7, in the same banks.
 
@@ -479,7 +467,7 @@ NTT (sm_ntt)
 sm_ntt transforms one slot in place. Its 16 butterflies work on four words per
 cycle, one per lane. A transfer reads every word of the limb once from one
 group and writes it to the other, and the pass alternates between the slot's
-group and group 7, so that every bank does only reads or only writes within a
+group and group 7, so that a bank does only reads or only writes within a
 transfer. The control in ``sm_ntt`` decodes each transfer with ``sm_ntt_geom``,
 generates addresses with ``sm_ntt_addr``, and drives the butterfly array of
 ``sm_ntt_datapath`` with twiddles from ``sm_ntt_twiddle``, whose seeds
@@ -489,7 +477,7 @@ Transfers
 ~~~~~~~~~
 
 At even log2 N the pass has log2 N transfers, one per stage. Even transfers
-read the slot's own group and odd ones read group 7, so after an even number of
+read the group of the slot and odd ones read group 7. After an even number of
 transfers the result is back in the source slot. At odd log2 N the two in-word
 stages with t = 2 and t = 1 are fused into one transfer, which gives
 log2 N - 1 transfers. The forward pass runs the fused pair last and the inverse
@@ -497,12 +485,12 @@ pass first.
 
 Stages with ``t >= 8`` coefficients are pair stages. A butterfly combines the
 same coefficient of words w and ``w + t/8``. Lanes 0 and 1 take one word pair
-and lanes 2 and 3 a second pair, either in the same group at distance
-``t/16`` words, or, when ``t = 8``, in the next group. Stages with t = 4, 2 and 1
-are in-word stages, where each lane reads one word and its four butterflies
-work inside it. Groups of butterflies are visited in bit-reversed order. In a
-pair stage the group field of the word index is the bit-reversed high part of
-the read counter, and in an in-word stage the four lanes read the words
+and lanes 2 and 3 a second pair, either in the same group at distance ``t/16``
+words, or, when ``t = 8``, in the next group. Stages with t = 4, 2 and 1 are
+in-word stages, where each lane reads one word and its four butterflies work
+inside it. Groups of butterflies are visited in bit-reversed order. In a pair
+stage the group field of the word index is the bit-reversed high part of the
+read counter, and in an in-word stage the four lanes read the words
 ``brv(4c + lane)`` of cycle c. A fused transfer reads on every other cycle.
 
 Butterfly and latency
@@ -542,8 +530,8 @@ Twiddle generation
 ~~~~~~~~~~~~~~~~~~
 
 We visit the groups of a stage in bit-reversed order because their twiddles
-then form a geometric sequence. For forward stage s (``m = 2^s``) the group visited k-th is
-``i = brv_s(k)``, and its twiddle is
+then form a geometric sequence. For forward stage s (``m = 2^s``) the group
+visited k-th is ``i = brv_s(k)``, and its twiddle is
 
 .. code-block:: text
 
@@ -551,15 +539,15 @@ then form a geometric sequence. For forward stage s (``m = 2^s``) the group visi
 
 with ``A = T[log2 N - 1 - s]`` and ``r = T[log2 N - s]``, where
 ``T[i] = root^(2^i)``. The inverse is the same with psi^-1. Each butterfly has
-its own generator multiplier in ``sm_ntt_twiddle``, so its twiddle costs one
+a generator multiplier in ``sm_ntt_twiddle``, and its twiddle costs one
 multiply per cycle and no table.
 
-A chain through a four-stage multiplier produces a value every four cycles, so
-each multiplier runs four interleaved chains, one per pipeline slot, with
-``T(c) = T(c - 4) F``. A stage starts with eight warm-up cycles. In the first
-four the multiplier turns the seed A into ``A, A x1, A, A x1``, and in the next
-four into ``A, A x1, A x2, A x1 x2``. With ``rho`` the ratio per read cycle, a
-group that changes every cycle uses ``x1 = rho``, ``x2 = rho^2`` and
+A chain through a four-stage multiplier produces a value every four cycles.
+Each multiplier therefore runs four interleaved chains, one per pipeline slot,
+with ``T(c) = T(c - 4) F``. A stage starts with eight warm-up cycles. In the
+first four the multiplier turns the seed A into ``A, A x1, A, A x1``, and in
+the next four into ``A, A x1, A x2, A x1 x2``. With ``rho`` the ratio per read
+cycle, a group that changes every cycle uses ``x1 = rho``, ``x2 = rho^2`` and
 ``F = rho^4``. A group that lasts two cycles uses ``x1 = 1``, ``x2 = rho`` and
 ``F = rho^2``, one that lasts four cycles uses ``F = rho``, and a longer group
 multiplies by F only in the cycles where ``count & gate_mask`` is zero and by 1
@@ -574,18 +562,17 @@ for one extra round.
 Seed engine
 ~~~~~~~~~~~
 
-``sm_ntt_seed`` has one Barrett multiplier of its own, a register file of 23
-words and a pending bit per register that holds an operation back until its
-operands are written. When a pass is accepted it squares the root into the
-table ``T[0]`` to ``T[log2 N - 1]``. The squarings depend on each other and
-take six cycles each, so a pass that finds sm_ntt idle starts its first stage
-about 80 cycles after acceptance at log2 N = 12. For every stage it then runs a
-program of up to 30 operations that computes the powers ``r^2`` to ``r^16``,
-the lane offsets, the 16 chain bases and the step values ``x1``, ``x2`` and F.
-A fused transfer runs the program twice, into two banks of bases. The engine
-holds one stage of seeds, which the control releases in the last warm-up cycle
-of the stage that uses them, and then computes the next stage's while that
-stage runs.
+``sm_ntt_seed`` has a Barrett multiplier, a register file of 23 words and a
+pending bit per register that holds an operation back until its operands are
+written. When a pass is accepted it squares the root into the table ``T[0]`` to
+``T[log2 N - 1]``. The squarings depend on each other and take six cycles each.
+A pass that finds sm_ntt idle therefore starts its first stage about 80 cycles
+after acceptance at log2 N = 12. For every stage it then runs a program of up
+to 30 operations that computes the powers ``r^2`` to ``r^16``, the lane
+offsets, the 16 chain bases and the step values ``x1``, ``x2`` and F. A fused
+transfer runs the program twice, into two banks of bases. The engine holds one
+stage of seeds, which the control releases in the last warm-up cycle of the
+stage that uses them, and then computes the next stage's while that stage runs.
 
 ``sm_ntt_seed`` keeps the sequencing, the pending bits and the multiplier.
 ``sm_ntt_seed_decode`` turns the program counter and the stage geometry into
@@ -594,18 +581,18 @@ the operation (two sources, a destination and whether the slot is needed), and
 twiddle generator reads. The register and destination numbers are in
 ``sm_ntt_seed.vh``.
 
-The seeds are released in the eighth cycle of a stage, so a stage stays active
+The seeds are released in the eighth cycle of a stage, and a stage stays active
 until then even when its reads have ended. Otherwise the seeds would still be
 offered and the control would start the same stage again. At supported sizes
 the shortest stage reads for 128 cycles (N = 2^12, 16 butterflies) and ends
 with its last read. Below N = 2^6 with four butterflies (2^7 with eight and 2^8
-with sixteen) a stage reads for fewer than eight cycles, down to a single
-cycle at N = 2^5 with sixteen. The next stage then waits for the seed engine,
-which needs a few dozen cycles per stage, so these passes are slow but correct.
-At N = 2^5 a pass takes between 105 and 265 cycles with four to sixteen
-butterflies (sm_ntt unit bench, ``make test-unit``). sm_seq refuses every
-log2 N below 12 (bad parameter set), so only the unit bench and the formal
-bank proofs run these sizes.
+with sixteen) a stage reads for fewer than eight cycles, down to a single cycle
+at N = 2^5 with sixteen. The next stage then waits for the seed engine, which
+needs a few dozen cycles per stage. These passes are slow but correct. At
+N = 2^5 a pass takes between 105 and 265 cycles with four to sixteen butterflies
+(sm_ntt unit bench, ``make test-unit``). sm_seq refuses every log2 N below 12
+(bad parameter set), so only the unit bench and the formal bank proofs run
+these sizes.
 
 The first forward stage and the last inverse stage have a single group and use
 a constant twiddle instead of the generator. The inverse folds ``N^-1`` into
@@ -619,19 +606,19 @@ Pass overlap and ownership
 
 The seed engine returns to idle once it has prepared the last stage of the
 running pass, early in the second-to-last stage, and then accepts the next
-pass. Its root table and first seeds are ready before the last stage ends, so
+pass. Its root table and first seeds are ready before the last stage ends, and
 the next pass follows with the ordinary bubble. ``spad_own`` is held by a count
 of open passes, raised at the first read of a pass and lowered after its last
 write. The first read of the next pass comes one cycle after the last write of
 the running one, so ownership continues while ``spad_slot`` changes to the new
 slot.
 
-sm_ntt raises ``pass_done`` one cycle after the last write. On ``abort`` it
-clears the stage control, the write pipeline and the seed engine at once, and
-raises ``idle`` when the reads still in the scratchpad have returned.
+On ``abort`` sm_ntt clears the stage control, the write pipeline and the seed
+engine at once, and raises ``idle`` when the reads still in the scratchpad have
+returned.
 
-A pass of 16 butterflies therefore takes ``log2 N (N/32 + 10)`` cycles at even
-log2 N, 14 x 522 at N = 2^14. The sm_ntt unit bench (``make test-unit``)
+A pass of 16 butterflies takes ``log2 N (N/32 + 10)`` cycles at even log2 N,
+14 x 522 at N = 2^14. The sm_ntt unit bench (``make test-unit``)
 reports back-to-back passes of 7,308 cycles at N = 2^14 (1.020 times
 ``N/2 log2 N / 16``), 3,452 at 2^13 (1.037) and 1,656 at 2^12 (1.078), in both
 directions.
@@ -640,7 +627,7 @@ Multiply-accumulate (sm_mac)
 ----------------------------
 
 sm_mac runs one TENSOR, KEYIP or FINISH pass at a time on scratchpad ports 2
-to 5. Each port has its own ``sm_mac_port``, which walks a read sequence over
+to 5. Each port has an ``sm_mac_port``, which walks a read sequence over
 the words of the pass and takes the writes that ``sm_mac_core`` hands back.
 The core pops one word from each port that the current step needs, multiplies
 in its lanes, sums the products of a word without reduction and reduces each
@@ -660,8 +647,9 @@ FINISH    acc, conv, c' on ports 0 to 2    out on port 3
 
 A port holds its request in a register until it is granted and gives writes
 priority over reads. Returning data goes into an eight-word queue, and a read
-is issued only while the queue has room for it and for every read in flight,
-so the ports run ahead of the core independently and absorb bank conflicts.
+is issued only while the queue has room for it and for all reads in flight.
+The ports therefore run ahead of the core independently and absorb bank
+conflicts.
 The writes of an acc_in KEYIP alternate between port pairs so that port 3,
 which also reads the old accumulators, is not the bottleneck. A TENSOR word and
 a two-digit KEYIP word each cost two cycles on the busiest port, and a FINISH
@@ -672,9 +660,10 @@ Lanes and lazy sums
 
 The core has ``2 * BUTTERFLIES`` lanes in ``BUTTERFLIES / 4`` groups of eight
 (``sm_mac_lanes``), one lane per coefficient of a word. A lane is a 32x32
-multiply between registered operands and a registered 64-bit product, so
-nothing follows the multiply in its stage. All three operations use the same lanes, and in a
-phase product j runs on group ``j mod G``, with G the number of groups.
+multiply between registered operands and a registered 64-bit product, and
+nothing follows the multiply in its stage. All three operations use the same
+lanes, and in a phase product j runs on group ``j mod G``, with G the number of
+groups.
 
 ========= =============================== ================================ ===============
 Operation Products per word               Sums                             Largest sum
@@ -686,14 +675,14 @@ KEYIP     ``ext key0`` and ``ext key1``   acc0, acc1, each with the old    ``2 p
 FINISH    ``(acc + H - conv) P_INV``      ``out = product + c'``           ``p^2 + p``
 ========= =============================== ================================ ===============
 
-Residues are below 2^31, so ``a0 + a1`` and ``b0 + b1`` fit 32 bits and we
-form them without reduction. Then ``x - c0 - c2 = a0 b1 + a1 b0`` exactly.
+Residues are below 2^31, so ``a0 + a1`` and ``b0 + b1`` fit 32 bits and we form
+them without reduction. Then ``x - c0 - c2 = a0 b1 + a1 b0`` exactly.
 ``sm_mac_acc`` holds three word sums of 64 bits per coefficient, which covers
-every row of the table. A beat adds its products and its addend (the old
+all rows of the table. A beat adds its products and its addend (the old
 accumulator word or c') through a carry-save stage and one 64-bit
 carry-propagate add. The c1 sum takes x with the c0 and c2 products of the same
-beat negated, so a partial c1 can be negative in two's complement while the
-finished one is exact. The first beat of a word starts every sum afresh.
+beat negated. A partial c1 can therefore be negative in two's complement, while
+the finished one is exact. The first beat of a word starts every sum afresh.
 
 KEYIP at 16 butterflies puts digit 0 on groups 0 and 1 and digit 1 on groups 2
 and 3, one step per digit. With 8 butterflies TENSOR takes two phases per word
@@ -706,8 +695,8 @@ Reduction
 The beat that adds the last term of a sum closes it, and the sum then waits in
 its accumulator for a reducer. Two ``sm_mac_red`` groups (one at 4 butterflies)
 each take one closed word per cycle, lowest sum first, and tag it with its sum
-and word index. A new beat enters the sums only when every closed word leaves
-in that cycle, so a sum is never overwritten before it is taken. A TENSOR word
+and word index. A new beat enters the sums only when all closed words leave
+in that cycle, and a sum cannot be overwritten before it is taken. A TENSOR word
 closes three sums, which the two groups take in two cycles, the same time the
 ports need for the word.
 
@@ -775,13 +764,20 @@ Base converter (sm_bconv and sm_scale)
 
 sm_bconv runs one column pass at a time. ``sm_bconv_ctl`` reads the constants
 of the pass, ``sm_bconv_tiles`` moves the tiles between memory and the tile
-slots, and a pipeline of five parts converts them. ``sm_bconv_feed`` reads tile
-words on port 6, ``sm_bconv_in`` multiplies by ``pre_j`` and forms the
-estimate, ``sm_bconv_array`` multiplies and accumulates in one processing
-element per output prime, ``sm_scale`` applies the correction and reduces, and
-``sm_bconv_wr`` assembles output words and writes them on port 7. With
-``BUTTERFLIES/4`` lanes (four at the default), four coefficients of one input
-limb enter per cycle.
+slots, and a pipeline of five parts converts them.
+
+================== ============================================================
+Part               Work
+================== ============================================================
+``sm_bconv_feed``  Reads tile words on scratchpad port 6
+``sm_bconv_in``    Multiplies by ``pre_j`` and forms the estimate
+``sm_bconv_array`` Multiplies and accumulates, one element per output prime
+``sm_scale``       Applies the correction and reduces
+``sm_bconv_wr``    Assembles output words and writes them on port 7
+================== ============================================================
+
+With ``BUTTERFLIES/4`` lanes (four at the default), four coefficients of one
+input limb enter per cycle.
 
 Pass set-up
 ~~~~~~~~~~~
@@ -791,8 +787,11 @@ Pass set-up
 ================= ==============================================================
 State             Action
 ================= ==============================================================
+``ST_IDLE``       Wait for a pass
 ``ST_DIR``        Read directory word ``kind`` or ``4 + digit``
+``ST_DIR_WAIT``   Wait for the directory word, which gives the block index
 ``ST_HDR``        Read block words 0 to 15 with n, n' and the prime-table entries
+``ST_HDR_WAIT``   Wait for the last header word, set the first tile addresses
 ``ST_TBL``        Read p, mu and HALF_P of every input, then every output, on
                   prime-table port B
 ``ST_CONST``      Read words 16 onward, ``pre_j`` and ``F_j`` into
@@ -803,7 +802,7 @@ State             Action
 ``ST_RUN``        Stream the tiles until all 32 are stored
 ================= ==============================================================
 
-Tile loads start in ``ST_TBL``, so the first tiles arrive while the constants
+Tile loads start in ``ST_TBL``, and the first tiles arrive while the constants
 load. A block of n inputs and n' outputs takes ``16 + 4n + n'(n + 1)`` reads at
 one per cycle.
 
@@ -814,7 +813,7 @@ A tile buffer holds one tile of every limb that a pass loads (the steps) or
 stores (n'), limb j at word ``j N/256`` of the buffer. Its size is rounded up
 to a power of two, ``2^s`` words with ``s = ceil(log2 limbs) + log2 N - 8``.
 Buffer b lies in slot ``10 + b % 2`` (input) or ``12 + b % 2`` (output),
-starting at word ``(b / 2) 2^s``. A slot holds ``N_max/8`` words, so a
+starting at word ``(b / 2) 2^s``. A slot holds ``N_max/8`` words, and a
 direction gets ``2^(log2 N_max - 2 - s)`` buffers, at least two and at most 16.
 Tile T uses buffer ``T mod count``. At the default build, for example:
 
@@ -839,17 +838,17 @@ The pass is done after the stores of all 32 tiles have completed.
 
 The buffer count has to cover the memory latency. With one input limb at
 N = 2^12 a tile is converted in 32 cycles, while its load takes over 300 cycles
-against a 300-cycle memory, so about ten tiles must be in flight. An output
-buffer is held for the conversion, the pipeline and the write responses, about
-400 cycles. With only two buffers per direction such passes ran at 19 to 57 %
-of their ideal rate.
+against a 300-cycle memory. About ten tiles must therefore be in flight. An
+output buffer is held for the conversion, the pipeline and the write responses,
+about 400 cycles. With only two buffers per direction such passes ran at 19 to
+57 % of their ideal rate.
 
 Feed and input stage
 ~~~~~~~~~~~~~~~~~~~~
 
 A group is ``BUTTERFLIES/4`` coefficients of every input limb. The feed reads
 one word per input limb and cycle, and the input stage keeps the slice of the
-group, so each word is read once per slice. SCALE_A has ``l + k`` steps per
+group. Each word is thus read once per slice. SCALE_A has ``l + k`` steps per
 group, the others n.
 
 ========== ==================================================================
@@ -955,26 +954,26 @@ DMA (sm_dma)
 ------------
 
 sm_dma has a read engine and a write engine with the same front end. Each
-engine has a two-entry transfer queue per port (``sm_dma_gen``), so a port is
-ready when the queue of the offered direction has room, and a store is never
-held up behind loads. The splitter at the head of each queue cuts the transfer
+engine has a two-entry transfer queue per port (``sm_dma_gen``). A port is
+ready when the queue of the offered direction has room, and a store does not
+wait behind loads. The splitter at the head of each queue cuts the transfer
 into INCR bursts of ``min(16, beats left, beats to the next 4 KiB page)``. It
-computes the next length in the cycle after a load or a take, so a port offers
-a burst at most every other cycle, which is far more than a 16-beat burst
-needs. For example, a 20-word transfer that starts 256 bytes before a page
-boundary becomes bursts of 8 and 12 beats, while a LOAD at N = 2^12 becomes 32
-bursts of 16 beats.
+computes the next length in the cycle after a load or a take. A port therefore
+offers a burst at most every other cycle, which is far more than a 16-beat
+burst needs. For example, a 20-word transfer that starts 256 bytes before a
+page boundary becomes bursts of 8 and 12 beats, while a LOAD at N = 2^12
+becomes 32 bursts of 16 beats.
 
 Issue, IDs and contexts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The bursts of port 0, port 1 and sm_cmd (descriptor fetch or record write)
-meet at one issue point with a three-way round robin. A burst is issued when an
-ID is free and the address queue (two entries) has room, a write burst also
-needs room in the job queue (four entries), and the first burst of a transfer
-needs a free transfer-table entry. It takes the lowest free ID of the 32-ID pool,
-so at most 32 bursts are in flight per direction. The ID indexes a context that
-says where the burst's data goes.
+The bursts of port 0, port 1 and sm_cmd (descriptor fetch or record write) meet
+at one issue point with a three-way round robin. A burst is issued when an ID
+is free and the address queue (two entries) has room, a write burst also needs
+room in the job queue (four entries), and the first burst of a transfer needs a
+free transfer-table entry. It takes the lowest free ID of the 32-ID pool, so at
+most 32 bursts are in flight per direction. The ID indexes a context that says
+where the burst's data goes.
 
 ======= ====================================================================
 Engine  Context per ID
@@ -985,7 +984,7 @@ Write   record or transfer, transfer-table entry, burst address
 ======= ====================================================================
 
 A read ID is freed when its last beat is captured and a write ID when its
-response is captured. A new burst never takes the ID of a beat still being
+response is captured. A new burst cannot take the ID of a beat still being
 looked up, because the ID only becomes free in the following cycle.
 
 Read path
@@ -1007,7 +1006,7 @@ A write burst places its address on the AW queue and its word list on the job
 queue in the same cycle. The job queue drives reads on scratchpad port 1 one
 word per cycle, a record taking its word from a register instead, and the words
 fill an eight-word W queue in job order. A word takes a W-queue credit when its
-read is requested, so returning data always finds room. Beats leave in AW
+read is requested, and returning data always finds room. Beats leave in AW
 order. The first beat of a burst may leave as soon as its address is queued,
 before the address handshake, because AXI does not let WVALID wait for AWREADY.
 Responses come back in any order, are captured in one stage, and retire their
@@ -1016,12 +1015,12 @@ burst by ID.
 128-bit packing
 ~~~~~~~~~~~~~~~
 
-On a 128-bit bus a word is two beats, low half first, so transfers count twice
-their words in beats. The read engine toggles a half flag per beat in the ID's
-context and keeps the low half in a 32 x 128 RAM indexed by ID until the high
-half of the same ID arrives, which also works when bursts interleave. The write
-engine sends the low then the high half of each W-queue word and pops the word
-after the high beat. A descriptor is four beats and a record two.
+On a 128-bit bus a word is two beats, low half first, and a transfer counts
+twice its words in beats. The read engine toggles a half flag per beat in the
+ID's context and keeps the low half in a 32 x 128 RAM indexed by ID until the
+high half of the same ID arrives, which also works when bursts interleave. The
+write engine sends the low then the high half of each W-queue word and pops the
+word after the high beat. A descriptor is four beats and a record two.
 
 Transfer table and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1038,7 +1037,7 @@ their response.
 The first error response since ``err_clear`` is captured with the burst address
 from the context, read before write in the same cycle. On ``abort`` the
 transfer queues drain without issuing, and a transfer whose first burst has
-gone out is marked dropped, so its entry closes without a completion once the
+gone out is marked dropped. Its entry closes without a completion once the
 issued bursts have retired.
 
 Sequencer (sm_seq)
@@ -1051,6 +1050,7 @@ splits the digits, lays out the workspace and runs the program.
 ============= ===============================================================
 State         Action
 ============= ===============================================================
+``S_IDLE``    Wait for a command from sm_cmd
 ``S_LATCH``   Latch CFG, T, BASES and CONSTS of the set and ``WS_BASE``
 ``S_CHECK``   Field and alignment checks, BAD_PARAM to ``S_CPL``
 ``S_DIVIDE``  Digit split by repeated subtraction
@@ -1123,12 +1123,12 @@ that a MAC pass both reads and writes counts as written. A pass copies the
 appended counts of its slots when it is appended, before counting itself. A
 reader may start when the completed writers equal its copy, and a writer when
 both completed counts equal its copies. Writers of a slot complete in order and
-no reader can complete past a later writer, so equality is the whole test and
-the counters may wrap.
+no reader can complete past a later writer. Equality is therefore the whole
+test, and the counters may wrap.
 
 For example, TENSOR of index 0 copies a writer count of 2 for slot 0 (LOAD and
 NTT of a0) and waits until both have completed. INTT c0 of index 0 copies a
-writer count of 3 for slot 2 (LOAD a1, NTT a1 and TENSOR), so it waits for
+writer count of 3 for slot 2 (LOAD a1, NTT a1 and TENSOR) and waits for
 TENSOR to finish.
 
 Workspace ready bits
@@ -1137,8 +1137,8 @@ Workspace ready bits
 ``sm_seq_ready`` holds a ready bit per workspace limb (256), cleared at command
 start. A STORE to the workspace sets the bit of its limb when its write
 completes, and a column pass sets its whole output range when it is done, which
-is after every write response. A LOAD from the workspace waits for the bit of
-its limb, and a column pass for all bits of its input range. Because every
+is after all its write responses. A LOAD from the workspace waits for the bit
+of its limb, and a column pass for all bits of its input range. Because each
 workspace limb is written once per command, no pass needs to wait before
 writing one.
 
@@ -1180,9 +1180,8 @@ State            Action
 
 The cycle count is zero in the first ``S_FETCH`` cycle and saturates. When
 room is found, the record takes the value it has in the first ``S_WRITE``
-cycle, which is the ``CYCLES`` field of Completion ring and record in
-``interface.rst``. The error
-fields are taken from sm_dma at the same time when the status is AXI_ERROR. An
+cycle, which is the ``CYCLES`` field of the record. The error fields are
+taken from sm_dma at the same time when the status is AXI_ERROR. An
 OKAY record response advances ``CMD_HEAD`` and ``CPL_TAIL`` and sets RECORD,
 and a status other than DONE also sets ``HALTED`` and HALT. An error response
 sets ``FATAL`` and leaves the indices, and after ``FATAL_CLEAR`` the frozen
@@ -1192,8 +1191,8 @@ high while an entry is pending or the state is not ``S_IDLE``.
 ``RESUME`` only clears ``HALTED``, and ``FATAL_CLEAR`` only acts in ``S_FATAL``,
 so either one written in another state is lost. A halt raised in the same cycle
 as a ``RESUME`` wins. The ``ERR_INFO`` and ``ERR_ADDR`` registers copy the
-error that sm_dma holds and are cleared with it by ``dma_err_clear``, so they
-never show the error of an older command.
+error that sm_dma holds and are cleared with it by ``dma_err_clear``. They
+cannot show the error of an older command.
 
 Aborting a command
 ------------------
@@ -1217,24 +1216,14 @@ An AXI error ends a command through the following sequence.
 #. sm_seq reports AXI_ERROR, and sm_cmd writes the record with the captured
    error and halts the ring.
 
-Since every unit has come to rest before the scoreboard is cleared, no
+Because all units have come to rest before the scoreboard is cleared, no
 completion of the failed command can be counted for the next one.
 
-Measured performance
---------------------
+Utilization
+-----------
 
-================================== ===============================================
-Figure                             Value
-================================== ===============================================
-MUL_RELIN, N = 2^14, l = 8,        1,849,974 cycles against a butterfly bound of
-dnum = 2, 300-cycle reads, 10 %    1,591,296, ratio 1.163 (target 1.3)
-ready deassertion (``make util``)
-sm_ntt idle in that command        227,598 cycles
-sm_ntt pass, back to back          7,308 cycles at 2^14, 3,452 at 2^13, 1,656 at
-(``make test-unit``)               2^12
-================================== ===============================================
-
-The busy time of sm_ntt in the utilization run, 1,622,376 cycles, is exactly
-222 passes of 7,308 cycles (126 for the tensor loop and 96 for key
-switching), so the stage bubbles cost 31,080 cycles over the bound and the
-remaining gap is the time sm_ntt waits for work.
+The utilization run (``make util``, result in the README) gives the split of
+the time against the butterfly bound. sm_ntt is busy for 1,622,376 cycles,
+which is 222 passes of 7,308 cycles (126 for the tensor loop and 96 for key
+switching). The stage bubbles cost 31,080 of these cycles over the bound. The
+rest of the gap is the time sm_ntt waits for work.
