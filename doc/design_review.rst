@@ -24,17 +24,17 @@ design, and the test or run that covers it.
      - serious
      - A ready bit per workspace limb, set when every write to the limb has its
        response. c' and acc are split per polynomial.
-     - ``test_workspace_slow_stores`` (workspace write responses held back by
-       5,000 cycles, on ``mulrelin_l1`` and ``two_sets``); the memory model
-       fails any read of a location whose write has no response yet; the
-       workspace assertions of ``sm_seq_chk``.
+     - ``test_workspace_slow_stores``, with a memory model that fails a read
+       of a location whose write has no response yet. ``a_ws_load_ready`` and
+       ``a_ws_col_ready`` in ``sm_seq_chk``.
    * - 2
      - l = 8, dnum = 5. Digits of ceil(l/dnum) primes leave the last digit
        empty, so its MODUP never completes and the ring hangs.
      - serious
-     - Balanced split: the first l mod dnum digits get one prime more. The
-       model uses the same rule.
-     - Cases ``mulrelin_l8_d5``, ``_d6``, ``_d7`` and ``mulrelin_l4_d3``.
+     - Balanced split, in which the first l mod dnum digits get one prime
+       more. The model uses the same rule.
+     - Cases ``mulrelin_l8_d5``, ``mulrelin_l8_d6``, ``mulrelin_l8_d7`` and
+       ``mulrelin_l4_d3``.
    * - 3
      - A 64-entry ring at a page start. A 16-beat fetch of the last descriptor
        crosses into the next 4 KiB page, and a 16-beat record write overwrites
@@ -42,16 +42,16 @@ design, and the test or run that covers it.
      - serious
      - Bursts stop at the transfer end and at every 4 KiB boundary. A
        descriptor is 2 beats (4 at 128 bits) and a record 1 (2).
-     - The memory model and ``sm_tb_chk`` check every burst against 4 KiB and
-       the declared write windows; ``ring_wrap64`` wraps a 64-entry ring
-       twice on the 256-bit and 128-bit builds.
+     - ``ring_wrap64`` and ``cpl_ring_page_end``, with the 4 KiB and write
+       window checks of the memory model and ``sm_tb_chk``.
    * - 4
      - Command 7 aborts on a key-fetch SLVERR, command 8 reads its output, gets
        an older ciphertext and reports done.
      - serious
      - Any record other than done halts the ring until the host resumes it.
-     - ``slverr_key_fetch`` with a chained command behind it, and the other
-       ``slverr_*`` scenarios; ``bad_param`` checks the halt and resume.
+     - ``error_rules_key`` and ``slverr_column``, which queue a command
+       behind the failing one, the other ``slverr_*`` scenarios, and
+       ``bad_param``.
    * - 5
      - Reset in mid-burst with the memory side not reset. The next descriptor
        fetch reuses ID 0 and takes stale beats, and a new write burst completes
@@ -66,31 +66,31 @@ design, and the test or run that covers it.
      - serious
      - Stage 3 forms only the low bits of qhat p, and stage 4 does the one
        subtraction with the r, r - p, r - 2p select.
-     - Synthesis of ``sm_modmul`` on ASAP7 at the slow corner: 577 ps of
-       setup slack before placement, data pins only (``syn/run_synth.sh``).
+     - A synthesis of ``sm_modmul`` alone (``syn/run_synth.sh``, ASAP7 slow
+       corner, before placement) with 577 ps of setup slack, and
+       ``make synth``.
    * - 7
      - A single MODDOWN column pass after the last key index reads 40 limbs, a
        tail of at least 82 k cycles (182 k at 128 bits).
      - medium
      - PCONV runs once the P indices are stored, and FINISH completes each q
        limb after its inverse NTT. No tail remains.
-     - ``make util``: 1.163 times the butterfly bound, no ModDown tail.
+     - ``make util``.
    * - 8
      - Program order NTT, TENSOR, INTT, NTT leaves sm_ntt idle while TENSOR
        and KEYIP run, about 52 k cycles.
      - medium
      - The forward NTTs of index j + 1 are issued before the inverse NTTs of
        index j, and some key NTTs before SCALE c2.
-     - ``make util``: sm_ntt idle for 227,598 of 1,849,974 cycles.
+     - ``make util``, which reports the idle cycles of sm_ntt.
    * - 9
      - Full synthesis with the scratchpad in flops needs about 8.4 M flops, and
        a fixed 17 x 4 converter cannot shrink for a reduced layout build.
      - serious
      - The RAM wrapper maps banks and the constant RAM to macros and the
        hierarchy is kept. sm_bconv scales with L_MAX and BUTTERFLIES.
-     - ``make synth``: 147,376 flops and 132 RAM macros in 4,057,676 cells,
-       no failing path at 360 MHz before placement. The reduced layout build
-       (4 butterflies, L_MAX = 2) has 1,509,653 cells.
+     - ``make synth``, and the synthesis of the reduced layout build in
+       ``make gls``.
    * - 10
      - SCALE needs 8 x 10 q to B and 10 x 8 B to q constants in one pass,
        18 rows against 16 x 17.
@@ -104,19 +104,19 @@ design, and the test or run that covers it.
      - serious
      - CI runs one seed and ``make e2e`` runs every seed as parallel jobs and
        prints the misses.
-     - ``make e2e``; CI runs seed 1 through ``make test``. The twenty-seed
-       run has not been made yet.
+     - ``make e2e``, and ``e2e_seed01`` in ``make test``.
    * - 12
      - SLVERR on a key fetch while SCALE c0 runs in sm_bconv and sm_ntt is in
        a pass. Nothing cancels the running passes, the column queue waits for
        tiles that are never fetched, and an old NTT completion is counted for
        the next command's pass.
      - serious
-     - Abort handshake: sm_seq raises ``abort``, every unit drops its passes
-       and reports idle once nothing is outstanding, and only then is the
-       scoreboard cleared and the record written.
-     - ``slverr_key_fetch``, ``slverr_input_fetch``, ``slverr_workspace_read``
-       and ``slverr_workspace_write``, each followed by a clean command.
+     - An abort handshake. sm_seq raises ``abort``, each unit drops its
+       passes and reports idle once nothing is outstanding, and only then is
+       the scoreboard cleared and the record written.
+     - ``slverr_key_fetch``, ``slverr_input_fetch``, ``slverr_workspace_read``,
+       ``slverr_workspace_write`` and ``slverr_column``, each followed by a
+       clean command.
    * - 13
      - The last beat of a LOAD is accepted from AXI but waits for its bank.
        The LOAD is counted complete, the NTT takes the group and reads a stale
@@ -124,8 +124,9 @@ design, and the test or run that covers it.
      - serious
      - A read transfer completes only when its last word has been accepted by
        the scratchpad, for limb loads and tile loads alike.
-     - sm_dma unit bench: a scratchpad model that stalls for long runs, and
-       a check that a read completion follows every word of its transfer.
+     - The sm_dma unit bench, whose scratchpad model stalls for long runs and
+       which checks that a read completion follows all words of its
+       transfer.
    * - 14
      - A record write gets SLVERR. The plan does not say whether the engine
        retries the slot, skips it, or reuses it for the next command.
