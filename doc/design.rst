@@ -282,16 +282,28 @@ Unit contracts
 Pass queues
 ~~~~~~~~~~~
 
-sm_seq offers the head of each unit's queue with a valid/ready handshake. A
-unit raises ``pass_done`` for one cycle per finished pass, in the order the
-passes were accepted. A unit may accept its next pass before the previous one is
-done where its pipeline allows it. ``abort`` is a level from sm_seq. While it is
-high a unit accepts no pass, drops the running and accepted passes without a
-``pass_done``, and raises ``idle`` once it has no request outstanding at the
-scratchpad or at sm_dma. ``idle`` is also high whenever a unit has nothing to
-do. While ``abort`` is high a unit may withdraw a transfer request at sm_dma
-that has not been accepted. sm_seq lowers ``abort`` only after all units and
-sm_dma report idle, and then clears its scoreboard and reports the AXI error.
+sm_ntt, sm_mac and sm_bconv take their passes from sm_seq on these ports.
+
+================ ===== ========================================================
+Port             Dir   Meaning
+================ ===== ========================================================
+``pass_valid``   in    sm_seq offers the head of the unit's queue
+``pass_ready``   out   The unit accepts the pass in this cycle
+``pass_*``       in    Fields of the pass (slots, operation or kind, log2 N,
+                       prime constants or memory bases)
+``pass_done``    out   One-cycle pulse per finished pass, in acceptance order
+``abort``        in    Level from sm_seq while a failed command is wound down
+``idle``         out   No pass running and no request outstanding
+================ ===== ========================================================
+
+A unit may accept its next pass before the previous one is done where its
+pipeline allows it. While ``abort`` is high a unit accepts no pass, drops the
+running and accepted passes without a ``pass_done``, and raises ``idle`` once
+it has no request outstanding at the scratchpad or at sm_dma. ``idle`` is also
+high whenever a unit has nothing to do. While ``abort`` is high a unit may
+withdraw a transfer request at sm_dma that has not been accepted. sm_seq lowers
+``abort`` only after all units and sm_dma report idle, and then clears its
+scoreboard and reports the AXI error.
 
 A limb pass is done when its last scratchpad write has been accepted. A column
 pass is done when every output write has its write response. sm_ntt, sm_mac and
