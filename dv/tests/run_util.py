@@ -19,7 +19,8 @@ def main():
     case_dir = make_case("util_n14", 1)
     log = BUILD / "util" / "util_n14.log"
     log.parent.mkdir(parents=True, exist_ok=True)
-    code, out = run_logged([binary, f"+case={case_dir}", "+seed=1", "+verilator+seed+1"] + MEMORY,
+    code, out = run_logged([binary, f"+case={case_dir}", "+seed=1", "+verilator+seed+1",
+                            "+verilator+rand+reset+2"] + MEMORY,
                            log, timeout=4 * 3600)
     if code != 0 or "TB PASS" not in out:
         print(f"util: the run failed, see {log}")

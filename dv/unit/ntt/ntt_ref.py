@@ -151,14 +151,13 @@ def self_check(rng):
 
 
 def project_model():
-    """The project model's transforms, or None where it cannot be imported."""
+    """The project model's transforms."""
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "model"))
     sys.path.insert(0, root)
     try:
         from smmodel import arith
     except ImportError as err:
-        print(f"project model not available ({err}), cross-check skipped")
-        return None
+        sys.exit(f"project model not available ({err}), the cross-check can't run")
     return arith
 
 
@@ -232,19 +231,17 @@ def main():
             out = ntt_inverse(head, p, psi_inv, n_inv, logn)
         else:
             out = ntt_forward(head, p, psi, logn)
-        if model is not None:
-            if inverse:
-                other = model.ntt_inverse(head, p, psi_inv, n_inv)
-            else:
-                other = model.ntt_forward(head, p, psi)
-            if [int(v) for v in other] != out:
-                raise SystemExit(f"reference and project model differ on pass {len(expect)}")
-            agreed += 1
+        if inverse:
+            other = model.ntt_inverse(head, p, psi_inv, n_inv)
+        else:
+            other = model.ntt_forward(head, p, psi)
+        if [int(v) for v in other] != out:
+            raise SystemExit(f"reference and project model differ on pass {len(expect)}")
+        agreed += 1
         mem[slot] = out + mem[slot][n:]
         expect.append(list(mem[slot]))
 
-    if model is not None:
-        print(f"project model agrees on {agreed} transforms")
+    print(f"project model agrees on {agreed} transforms")
 
     with open(f"{args.out}/passes.mem", "w") as f:
         for words in pass_words:
