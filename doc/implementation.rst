@@ -1,0 +1,386 @@
+Sulmona-FHE implementation
+==========================
+
+We take the RTL to ASAP7 with the stock OpenROAD flow (ORFS) in two builds. The
+default build is synthesized at full size and timed before placement. A
+reduced build is laid out one unit at a time and simulated at gate level,
+because the whole block is far larger than one layout run can take on our
+machine. All runs read the same constraints (``syn/constraint.sdc``), which
+hold no timing exception.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the default build (``BUTTERFLIES = 16``,
+``LOGN_MAX = 14``, ``L_MAX = 8``, 256-bit AXI) and times it with OpenSTA at the
+slow corner against the 2,780 ps clock. The run is bottom-up
+(``syn/run_synth.sh -u``). Each of the seven units is synthesized in a run of
+its own with its hierarchy kept, four runs at a time, and sm_top is then
+synthesized with the units as black boxes. The netlists are joined and timed
+as one design, so a path that crosses units is timed as it would be in a
+single run.
+
+We split the run because Yosys maps each unit instance separately. A single
+run of the whole design spent over 40 minutes in Yosys's optimization before
+it reached technology mapping. Mapping uses the ABC area script (``-a``),
+which is about four times faster on the multipliers than the speed script.
+Before placement the clock is ideal and only data pins are timed, because the
+reset has no buffer tree yet.
+
+The default build meets 360 MHz before placement with 751 ps of setup slack
+and no failing endpoint (``make synth``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 18 14 12 24
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - Macros
+     - Worst setup slack
+   * - sm_cmd
+     - 68,229
+     - 22,126.8
+     - 8,760
+     - 4
+     - +1,471 ps
+   * - sm_dma
+     - 67,207
+     - 9,707.8
+     - 11,565
+     - 0
+     - +1,052 ps
+   * - sm_spad
+     - 462,494
+     - 399,841.5
+     - 12,120
+     - 128
+     - +1,190 ps
+   * - sm_ntt
+     - 1,043,447
+     - 115,779.9
+     - 22,622
+     - 0
+     - +751 ps
+   * - sm_mac
+     - 839,709
+     - 94,144.4
+     - 25,694
+     - 0
+     - +862 ps
+   * - sm_bconv (with sm_scale)
+     - 1,546,582
+     - 177,560.3
+     - 61,994
+     - 0
+     - +786 ps
+   * - sm_seq
+     - 30,006
+     - 4,030.4
+     - 4,621
+     - 0
+     - +1,719 ps
+   * - sm_top glue
+     - 2
+     - 0.1
+     - 0
+     - 0
+     - +904 ps
+   * - Total
+     - 4,057,676
+     - 823,191.2
+     - 147,376
+     - 132
+     - +751 ps
+
+The area counts standard cells and RAM macros, and most of the scratchpad's
+area is its 128 macros. A unit's slack is that of the worst path that ends in
+it. The ten worst register groups of the same run are listed below.
+
+=========== ============ =============================================================
+Slack (ps)  Arrival (ps) Start and end
+=========== ============ =============================================================
+751         2,010        ``u_ntt/st_active_reg`` to ``u_ntt/u_twiddle/g_unit[*].u_mul/s1_x_reg`` (992 endpoints)
+786         1,975        ``u_bconv/u_wr/u_fifo`` output flop to ``u_bconv/u_feed.credit_reg``
+862         1,896        same start to ``u_mac/active_reg``
+864         1,895        same start to ``u_mac/done_reg``
+871         1,900        same start to ``u_mac/remain_reg``
+895         1,864        same start to ``u_bconv/u_feed.step_reg``
+898         1,874        same start to ``u_bconv/u_feed.tin_req_word``
+904         1,042        ``s_axil_wvalid`` to ``s_axil_wready``
+906         1,855        ``u_bconv/u_wr/u_fifo`` output flop to ``u_bconv/u_feed.tin_req_slot``
+908         1,853        same start to ``u_bconv/u_feed.group_reg``
+=========== ============ =============================================================
+
+The worst path runs from the active flag of an sm_ntt stage into the operand
+select of the twiddle multipliers. Most of the others start at the head of the
+output FIFO of sm_bconv and pass through the bank arbitration of the
+scratchpad into the grant of another requester, which is why sm_mac and the
+tile reader of sm_bconv show up as well. Both groups have more than a quarter
+of the cycle left.
+
+The units were synthesized side by side in 95 minutes of wall time on a shared
+8-core machine, and timing the joined netlist took 7 minutes and 12.2 GiB of
+memory. After its last change (one compare on the stage's active flag, which
+lets stages shorter than the twiddle warm-up finish) sm_ntt was synthesized
+again in 32 minutes with ``syn/run_synth.sh -N -t sm_ntt -n full/sm_ntt -a``.
+The figures above then come from ``syn/run_synth.sh -u -k``, which times it
+with the other units. Before that change sm_ntt had 1,041,047 cells and a
+worst slack of +768 ps. The other units did not change.
+
+Reworking sm_mac into 32 shared lanes took it from 963,652 cells to 841,338
+in unit runs with the same script (``syn/run_synth.sh -t sm_mac -n mac_before
+-a`` on the old RTL and ``-n mac_after -a`` on the new).
+
+Layout
+------
+
+The layout build is ``BUTTERFLIES = 4``, ``LOGN_MAX = 12`` and ``L_MAX = 2``
+with the 256-bit AXI port. ``BUTTERFLIES``, ``LOGN_MAX`` and ``L_MAX`` are
+already at their smallest tested values there. Synthesized with the ABC area
+script (the first step of ``make gls``), it has 1,509,653 cells, far past
+40,000. ``make pnr`` therefore takes it through ORFS one unit at a time, each
+unit from ``syn/pnr/config.mk`` and ``syn/constraint.sdc``. A single unit is
+run with ``syn/run_pnr.sh -t <unit>`` (for example ``-t sm_seq``). The logic of
+sm_top outside the units (1,114 cells) is not laid out this way.
+
+sm_scale has no layout run of its own. It is contained in the sm_bconv layout,
+because sm_bconv instantiates it. A run with ``-t sm_scale`` would also miss
+the build parameters, since sm_scale takes its lane and element counts from
+sm_bconv.
+
+A unit passes when the following hold:
+
+- every net is routed and the router reports no DRC violation,
+- setup and hold slack are not negative at the slow (WC) and fast (BC)
+  corners,
+- the final SDC gives each data input and output a minimum and a maximum
+  delay of its own.
+
+After its final report ORFS runs ``syn/pnr/signoff.tcl`` with the extracted
+parasitics loaded. The script writes the cell count, the area, the unrouted
+nets and the slack per corner. It also writes the counts of four STA checks
+(ports without a delay, unclocked registers, unconstrained endpoints and
+combinational loops), and each count must be zero. ``syn/pnr/check.py`` reads
+these figures, the last violation count of the router and the final SDC. It
+fails on a missing report, a missing section or a line it cannot read. It
+also fails when the worst slack over our corners differs from the worst paths
+of the ORFS final report.
+
+The table gives the cells of each unit in the ABC area synthesis above and how
+far its layout got. Only sm_seq has fewer than 40,000 cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Unit
+     - Cells
+     - Layout (``syn/run_pnr.sh -t <unit>``)
+   * - sm_seq
+     - 30,066
+     - routed, passes ``syn/pnr/check.py`` (below)
+   * - sm_dma
+     - 65,698
+     - synthesized only, 63,342 cells with the ORFS speed script
+   * - sm_cmd
+     - 68,130
+     - not started
+   * - sm_ntt
+     - 292,727
+     - not started
+   * - sm_spad
+     - 305,910
+     - not started (32 RAM macros)
+   * - sm_bconv
+     - 333,921
+     - not started (sm_scale included)
+   * - sm_mac
+     - 412,087
+     - not started
+
+The other units are past what one layout run can take here
+(``doc/known_issues.rst``).
+
+sm_seq
+~~~~~~
+
+``syn/run_pnr.sh -t sm_seq`` synthesized sm_seq to 28,668 cells with the ORFS
+speed script. Placement, clock tree synthesis and global routing needed no
+setup or hold repair. After global routing, with estimated parasitics, the
+worst setup slack over both corners was +678 ps and the worst hold slack
++39 ps (ORFS report ``5_global_route.rpt``). The detailed router took five
+iterations to reach zero violations, with 6,416 left after the first and 654
+after the second.
+
+The routed unit passes ``check.py``. It has 28,118 cells (4,029.4 um2, 41 %
+utilization), no router DRC violation and no unrouted net. Each of its 596
+data inputs and 501 outputs has its own minimum and maximum delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - sm_seq, routed
+     - WC
+     - BC
+   * - Worst setup slack (TNS)
+     - +707.5 ps (0)
+     - +930.5 ps (0)
+   * - Worst hold slack (TNS)
+     - +78.8 ps (0)
+     - +38.6 ps (0)
+
+The run took 2 h 26 min with a peak of 9.2 GiB. It used three cores on a
+machine whose load average was between 9 and 20 on its eight cores, so the
+times below are long.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22
+
+   * - sm_seq stage
+     - Wall time
+     - Peak memory
+   * - Synthesis
+     - 1 min 14 s
+     - 0.5 GiB
+   * - Floorplan
+     - 53 s
+     - 0.4 GiB
+   * - Placement
+     - 18 min 42 s
+     - 0.8 GiB
+   * - Clock tree
+     - 5 min 27 s
+     - 0.7 GiB
+   * - Global routing (pin access 27 min 46 s)
+     - 37 min 50 s
+     - 1.0 GiB
+   * - Detailed routing
+     - 1 h 17 min 33 s
+     - 9.2 GiB
+   * - Fill and final report
+     - 3 min 8 s
+     - 1.2 GiB
+
+Port delays
+~~~~~~~~~~~
+
+The port delays in ``syn/constraint.sdc`` are measured from the clock at a
+flop of the unit, not from the clock port, because every neighbour sits on the
+same clock tree. With the clock port as the reference, the 40 ps input hold
+margin met about 200 ps of clock insertion delay in sm_seq, and hold repair
+ran out of buffers after inserting 5,906 of them.
+
+Gate-level simulation
+---------------------
+
+``make gls`` checks a synthesized netlist in two ways.
+
+- Icarus starts the netlist from X with the ASAP7 cell models and the bench
+  ``dv/gls/tb_gls_reset.v``. The bench holds reset for 16 cycles and requires
+  all AXI valids and readys to be low during reset. For the 64 idle cycles
+  after it, each control output (the valids, the readys and ``irq``) must be
+  0 or 1.
+- Verilator runs the top-level bench of ``dv/tb`` on the same netlist with
+  the model case ``mulrelin_l1`` (seed 1), which fits the layout build, from
+  random initial state. For this run Yosys first flattens the netlist into one
+  plain module using the Liberty functions of its cells, which turns each
+  flop into an ordinary clocked assignment.
+
+Without ``GLS_UNITS`` the netlist is that of the whole layout build. With it,
+the units it names are simulated as netlists and the rest of the design as RTL.
+A unit's netlist is taken from its layout run if there is one, and is otherwise
+synthesized for the layout build by ``syn/run_synth.sh``. RAM macros are
+simulated with ``syn/ram/fakeram_models.v``. Each step prints its wall time
+and peak memory.
+
+Note that we do not build the ASAP7 cell models in Verilator. Verilator 5.052
+turns the table-defined flop primitive of those models into blocking
+assignments. Where the D input of one flop is the Q output of another, the
+second flop can then take the first one's new value on the same edge. In the
+write channel of sm_dma the last-word flags ``line_last_reg`` and
+``line_rec_reg`` form such a chain, and with these models WLAST came one beat
+early and ``a_wlast_beat`` failed at cycle 1,993 of ``mulrelin_l1``. The
+netlist itself is correct. We drove it cycle by cycle with the inputs that the
+RTL sm_dma sees in that case and compared its outputs with the RTL. It
+matched for all 232,041 cycles with flop models written with nonblocking
+assignments, and in Icarus with the platform's models for the first 3,000
+cycles. It differed at cycle 1,993 only with the platform's models in
+Verilator.
+
+The whole layout netlist does not fit in the memory of this machine, neither
+in Icarus nor through the flattening (``doc/known_issues.rst``). We therefore
+checked each unit alone with its netlist in place of its RTL. sm_cmd, sm_dma
+and sm_seq were also checked together, because between them they drive every
+control output. All runs in the table passed both checks. All 11 control
+outputs were known after reset, all 8,200 checked output words of
+``mulrelin_l1`` were equal to the model's, and the command finished in exactly
+as many cycles as with the RTL on the same bench. That is 231,005 cycles, and
+231,693 for the three-unit run, which came after a bench change that draws the
+random memory timing in another order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``GLS_UNITS``
+     - Flattening
+     - Verilator build
+     - Model case
+   * - sm_seq
+     - 16 s, 0.6 GB
+     - 324 s
+     - 7 s
+   * - sm_cmd
+     - 39 s, 1.2 GB
+     - 121 s, 1.0 GB
+     - 81 s
+   * - sm_dma
+     - 47 s, 1.3 GB
+     - 117 s, 0.9 GB
+     - 84 s
+   * - sm_ntt
+     - 243 s, 7.9 GB
+     - about 10 min
+     - 331 s
+   * - sm_mac
+     - 397 s, 10.8 GB
+     - 787 s, 7.6 GB
+     - 830 s
+   * - sm_bconv
+     - 643 s, 7.5 GB
+     - 861 s, 6.2 GB
+     - 816 s
+   * - sm_spad
+     - 165 s, 3.6 GB
+     - 559 s, 5.0 GB
+     - 594 s
+   * - sm_cmd sm_dma sm_seq
+     - 131 s, 1.3 GB
+     - 282 s, 2.2 GB
+     - 302 s
+
+The times are wall clock on the shared 8-core machine, and the memory is that
+of the largest process, as ``make gls`` prints them. The sm_bconv and sm_spad
+netlists are their modules in the netlist of the whole layout build, whose RTL
+has not changed since. The other units were synthesized from the current RTL.
+
+Simulation builds
+-----------------
+
+Verilator compiles through ccache when it is installed, with the cache in
+``build/ccache``. A fresh clone starts with an empty cache and gains within
+its own run, mainly on the Verilator runtime library and on the unchanged
+files of each mutant.
+
+The test suite builds each tb_top model as a separate item ahead of the
+simulations and places the largest builds on different workers. It then runs
+the longest items first, ranked by the size of their parameter sets. Every run
+records the CPU time of each item, build, simulation, proof call and mutant
+row in the build folder, and the end time of all but the proof calls.
+``python3 dv/tests/cpu_report.py`` prints the totals, the longest entries, the
+items that ended last and the longest chains of a build followed by a
+simulation on its model.
