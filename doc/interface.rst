@@ -5,8 +5,7 @@ Sulmona-FHE multiplies two BFV ciphertexts held in memory in RNS coefficient
 form and writes back the relinearized product (``MUL_RELIN``) or the
 three-polynomial tensor product scaled by t/q (``MUL``). Software places
 commands in a ring in memory and the engine reports each result with a
-completion record in a second ring. This page gives everything that is seen at
-the ports, in the registers and in memory, and every number a test needs.
+completion record in a second ring.
 
 Parameters
 ----------
@@ -90,7 +89,7 @@ Reset
 
 ``rst_n`` is sampled on the rising edge of ``clk`` and resets the whole block,
 both AXI interfaces included. It has the meaning of AXI ``ARESETn`` for both
-interfaces: the other end of each interface must be reset in the same cycles.
+interfaces. The other end of each interface must be reset in the same cycles.
 While ``rst_n`` is low every ``VALID`` the block drives is low and every
 ``READY`` it drives is low. Transfers in flight when reset is asserted are
 dropped on both sides, so a memory or host that is not reset with the block may
@@ -421,9 +420,10 @@ so no burst crosses a 4 KiB boundary. A descriptor fetch is one burst of two
 beats (four at 128 bits) and a record write is one burst of one beat (two).
 Read IDs and write IDs each come from a pool of 32, and at most 32 bursts are
 outstanding per direction. Write beats follow the order of the write addresses,
-and the data of a burst may be offered before its address is accepted. Read data may be returned in any order across IDs
-and interleaved between IDs, and write responses in any order. Results do not
-depend on latency, backpressure or the order of completion.
+and the data of a burst may be offered before its address is accepted. Read
+data may be returned in any order across IDs and interleaved between IDs, and
+write responses in any order. Results do not depend on latency, backpressure or
+the order of completion.
 
 A workspace limb is read only after every write to it has its write response.
 A command's completion record is written only after every write of the command
