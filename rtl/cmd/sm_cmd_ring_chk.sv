@@ -2,7 +2,7 @@
 // into every instance next to sm_cmd_chk. Every ring entry is fetched once
 // from its ring address, handed to sm_seq once as fetched, and gets one record
 // at the completion tail, across halt, resume and the rewrite after a failed
-// record.
+// record, within a bounded number of the engine's own cycles.
 module sm_cmd_ring_chk #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -47,7 +47,10 @@ module sm_cmd_ring_chk #(
     input [AXI_ADDR_W-1:0] cmd_addr_out,
     input                  cpl_valid,
     input                  cpl_ready,
-    input [           1:0] cpl_status
+    input [           1:0] cpl_status,
+
+    input [11:0] cmd_head,
+    input [11:0] cpl_tail
 );
 
   sm_cmd_ring_model_chk #(.AXI_ADDR_W(AXI_ADDR_W)) u_model (.*);
@@ -92,6 +95,16 @@ module sm_cmd_ring_chk #(
   a_read_back :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_rvalid && s_axil_rready && u_model.r_checked_reg |-> u_model.read_as_expected);
+
+  // progress, counted in the engine's own cycles
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) u_model.progress_in_bound);
+  a_record_after_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl_ready && u_model.record_room |-> ##2 d_wr_valid);
+  a_index_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_model.rec_ok |=> cmd_head == u_model.head_index && cpl_tail == u_model.tail_index);
 
 endmodule
 

@@ -97,7 +97,7 @@ module sm_cmd_ring_model_chk #(
   wire [AW-1:0] record_addr = cpl_base + {{(AW - IDX_W - 5) {1'b0}}, tail_index, 5'd0};
 
   // the write in flight, applied at its response handshake
-  // w_open_reg and e_seq_open_reg are read only by the proof's invariants
+  // w_open_reg is read only by the proof's invariants
   /* verilator lint_off UNUSEDSIGNAL */
   reg w_open_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -123,9 +123,7 @@ module sm_cmd_ring_model_chk #(
   reg e_fetched_reg;
   reg e_fetch_err_reg;
   reg e_handed_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
   reg e_seq_open_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg e_seq_done_reg;
   reg [1:0] e_status_reg;
   reg e_rec_open_reg;
@@ -339,5 +337,30 @@ module sm_cmd_ring_model_chk #(
                             d_wr_data[48+:8] == {6'd0, expect_status};
   wire record_as_before = d_wr_data == e_record_reg;
   wire read_as_expected = ((s_axil_rdata ^ r_expect_reg) & r_mask_reg) == 32'd0;
+
+  // Progress is owed while an entry is pending, the completion ring has room
+  // and the engine either may start the entry or has already fetched it. The
+  // count restarts at every record response and stands still while sm_dma or
+  // sm_seq holds a handshake or a transfer open, so it holds the engine's own
+  // cycles only.
+  localparam OWN_CYCLES = 9;
+
+  wire progress_owed = active && !m_fatal_reg && record_room &&
+                       (e_fetch_open_reg || e_fetched_reg || (m_enable_reg && !m_halted_reg));
+  wire dma_wait = (d_rd_valid && !d_rd_ready) || (e_fetch_open_reg && !d_rd_done) ||
+                  (d_wr_valid && !d_wr_ready) || (e_rec_open_reg && !d_wr_done);
+  wire seq_wait = (cmd_valid && !cmd_ready) || (e_seq_open_reg && !cpl_valid);
+
+  reg [3:0] own_cycles_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !progress_owed || rec_back) begin
+      own_cycles_reg <= 4'd0;
+    end else if (!dma_wait && !seq_wait && own_cycles_reg != 4'hF) begin
+      own_cycles_reg <= own_cycles_reg + 1'b1;
+    end
+  end
+
+  wire progress_in_bound = own_cycles_reg < OWN_CYCLES;
 
 endmodule
