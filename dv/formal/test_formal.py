@@ -151,8 +151,9 @@ def test_seq_order():
 
 
 def test_cmd_ring():
-    """Every ring entry fetched, handed over and recorded once, unbounded, with its covers."""
-    run_proof("cmd_ring", ["prove", "resume", "fatal", "wrap", "fetch_err"])
+    """Every ring entry fetched, handed over and recorded once, and recorded within a bound,
+    unbounded, with its covers."""
+    run_proof("cmd_ring", ["prove", "progress", "resume", "fatal", "wrap", "fetch_err"])
 
 
 def write_mutant(mutant, module, path):

@@ -1,5 +1,6 @@
 [tasks]
 prove
+progress
 resume cover
 fatal cover
 wrap cover
@@ -8,6 +9,8 @@ fetch_err cover
 [options]
 prove: mode prove
 prove: depth 4
+progress: mode prove
+progress: depth 4
 cover: mode cover
 resume: depth 44
 fatal: depth 40
@@ -20,6 +23,7 @@ smtbmc yices
 [script]
 read_slang -I . --empty-blackboxes --top sm_cmd_ring_prop sm_cmd_tables_cut.v sm_cmd_ring.v sm_cmd.v sm_cmd_ring_model_chk.sv sm_cmd_ring_prop.sv \
 prove: -G COVER_GOAL=0
+progress: -G COVER_GOAL=0 -G RESPONSE_BOUNDS=1
 resume: -G COVER_GOAL=1 -G RING_LOG2_MAX=2
 fatal: -G COVER_GOAL=2 -G RING_LOG2_MAX=2
 wrap: -G COVER_GOAL=3 -G RING_LOG2_MAX=2

@@ -5,7 +5,9 @@ module sm_cmd_ring_prop #(
     // largest log2 ring size the host programs
     parameter RING_LOG2_MAX = 12,
     // one reachability goal, with a host and ports that never stall, or 0
-    parameter COVER_GOAL = 0
+    parameter COVER_GOAL = 0,
+    // 1 bounds the response times of sm_dma and sm_seq for the progress proof
+    parameter RESPONSE_BOUNDS = 0
 ) (
     input clk,
 
@@ -269,6 +271,11 @@ module sm_cmd_ring_prop #(
     end
   end
 
+  // a_record_after_status and a_index_after_record look back two and one cycles
+  reg status_d1_reg;
+  reg status_d2_reg;
+  reg record_ok_d1_reg;
+
   // the checker's properties, on the same handshakes
   always @(*) begin
     if (rst_n_reg) begin
@@ -309,6 +316,28 @@ module sm_cmd_ring_prop #(
       if (s_axil_rvalid && s_axil_rready) begin
         a_read_back : assert (u_model.read_as_expected);
       end
+
+      // progress, counted in the engine's own cycles
+      a_progress : assert (u_model.progress_in_bound);
+      if (status_d2_reg) begin
+        a_record_after_status : assert (d_wr_valid);
+      end
+      if (record_ok_d1_reg) begin
+        a_index_after_record :
+        assert (u_dut.cmd_head == head_index && u_dut.cpl_tail == u_model.tail_index);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      status_d1_reg    <= 1'b0;
+      status_d2_reg    <= 1'b0;
+      record_ok_d1_reg <= 1'b0;
+    end else begin
+      status_d1_reg    <= u_model.cpl_fire && u_model.record_room;
+      status_d2_reg    <= status_d1_reg;
+      record_ok_d1_reg <= u_model.rec_ok;
     end
   end
 
@@ -326,6 +355,11 @@ module sm_cmd_ring_prop #(
   localparam [3:0] S_FATAL = 4'd9;
 
   wire [3:0] ring_state = u_dut.u_ring.state_reg;
+  wire [3:0] own_cycles = u_model.own_cycles_reg;
+  // The states from S_IDLE to S_WRITE_WAIT are numbered in the order an entry
+  // passes them, one own cycle each, so the count is at most the state number.
+  // A case table here would become a ROM, whose contents induction leaves free.
+  wire [3:0] own_cycles_max = ring_state == S_FATAL ? 4'd0 : ring_state;
   wire entry_clear = !u_model.e_fetch_open_reg && !u_model.e_fetched_reg &&
                      !u_model.e_handed_reg && !u_model.e_seq_done_reg &&
                      !u_model.e_rec_open_reg && !u_model.e_rewrite_reg;
@@ -478,6 +512,96 @@ module sm_cmd_ring_prop #(
         assert (records < cpl_mask);
         assert (u_dut.u_ring.wr_addr_reg == u_model.record_addr);
       end
+
+      // own cycles spent on the entry so far, by engine state
+      assert (own_cycles <= own_cycles_max);
+      assert (!status_d1_reg || (ring_state == S_ROOM && u_model.record_room));
+      assert (!status_d2_reg || ring_state == S_WRITE);
+      assert (!record_ok_d1_reg || ring_state == S_IDLE);
+    end
+  end
+
+  // Response bounds, free but fixed for the run. sm_dma keeps a request or a
+  // transfer waiting for at most dma_bound_reg cycles, and sm_seq a command
+  // for at most seq_bound_reg cycles. Then the record response comes within
+  // the 9 own cycles and four waits on sm_dma and two on sm_seq, counted from
+  // the first cycle in which progress is owed.
+  reg  [2:0] dma_bound_reg;
+  reg  [2:0] seq_bound_reg;
+  reg  [2:0] dma_wait_reg;
+  reg  [2:0] seq_wait_reg;
+  reg  [6:0] progress_cycles_reg;
+  reg  [6:0] progress_waits_reg;
+  wire [6:0] progress_bound = 7'd9 + {2'd0, dma_bound_reg, 2'd0} + {3'd0, seq_bound_reg, 1'b0};
+  wire       progress_wait = u_model.dma_wait || u_model.seq_wait;
+
+  always @(posedge clk) begin
+    dma_bound_reg <= dma_bound_reg;
+    seq_bound_reg <= seq_bound_reg;
+
+    if (!rst_n_reg || !u_model.dma_wait) begin
+      dma_wait_reg <= 3'd0;
+    end else if (dma_wait_reg != 3'd7) begin
+      dma_wait_reg <= dma_wait_reg + 1'b1;
+    end
+    if (!rst_n_reg || !u_model.seq_wait) begin
+      seq_wait_reg <= 3'd0;
+    end else if (seq_wait_reg != 3'd7) begin
+      seq_wait_reg <= seq_wait_reg + 1'b1;
+    end
+
+    if (!rst_n_reg || !u_model.progress_owed || u_model.rec_back) begin
+      progress_cycles_reg <= 7'd0;
+      progress_waits_reg  <= 7'd0;
+    end else begin
+      if (progress_cycles_reg != 7'h7F) begin
+        progress_cycles_reg <= progress_cycles_reg + 1'b1;
+      end
+      if (progress_wait && progress_waits_reg != 7'h7F) begin
+        progress_waits_reg <= progress_waits_reg + 1'b1;
+      end
+    end
+  end
+
+  // waits so far on the entry, by engine state
+  reg [6:0] waits_max;
+
+  always @(*) begin
+    case (ring_state)
+      S_FETCH:      waits_max = {4'd0, dma_wait_reg};
+      S_FETCH_WAIT: waits_max = {4'd0, dma_bound_reg} + {4'd0, dma_wait_reg};
+      S_CMD:        waits_max = {3'd0, dma_bound_reg, 1'b0} + {4'd0, seq_wait_reg};
+      S_EXEC: begin
+        waits_max = {3'd0, dma_bound_reg, 1'b0} + {4'd0, seq_bound_reg} + {4'd0, seq_wait_reg};
+      end
+      S_ROOM: waits_max = {3'd0, dma_bound_reg, 1'b0} + {3'd0, seq_bound_reg, 1'b0};
+      S_WRITE: begin
+        waits_max = {3'd0, dma_bound_reg, 1'b0} + {3'd0, seq_bound_reg, 1'b0} +
+                    {4'd0, dma_wait_reg};
+      end
+      S_WRITE_WAIT: begin
+        waits_max = {3'd0, dma_bound_reg, 1'b0} + {4'd0, dma_bound_reg} +
+                    {3'd0, seq_bound_reg, 1'b0} + {4'd0, dma_wait_reg};
+      end
+      default: waits_max = 7'd0;
+    endcase
+  end
+
+  always @(*) begin
+    if (rst_n_reg && RESPONSE_BOUNDS != 0) begin
+      if (dma_wait_reg >= dma_bound_reg) begin
+        assume (!u_model.dma_wait);
+      end
+      if (seq_wait_reg >= seq_bound_reg) begin
+        assume (!u_model.seq_wait);
+      end
+
+      a_progress_bounded : assert (progress_cycles_reg < progress_bound);
+
+      assert (dma_wait_reg <= dma_bound_reg);
+      assert (seq_wait_reg <= seq_bound_reg);
+      assert (progress_cycles_reg == {3'd0, own_cycles} + progress_waits_reg);
+      assert (progress_waits_reg <= waits_max);
     end
   end
 
