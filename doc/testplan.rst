@@ -266,9 +266,22 @@ ring entry is fetched, handed to sm_seq and recorded exactly once and in ring
 order, across halt and RESUME, failed fetches, failed record writes and ring
 wrap. Its cover tasks run to 32 to 44 cycles.
 
-Both properties are also bound as concurrent SVA (``sm_seq_order_chk`` and
-``sm_cmd_ring_chk``) in the top-level testbench and in the sm_seq and sm_cmd
-unit benches.
+The same proof shows progress, also unbounded. While the entry at the head is
+owed progress, its record response comes within a fixed number of the
+engine's own cycles, which leave out the cycles in which sm_dma or sm_seq
+holds it up. When sm_dma and sm_seq answer within given bounds, it comes
+within a bound in cycles, and ``CMD_HEAD`` moves in the cycle after.
+``dv/formal/README.rst`` gives both bounds and how they follow from the engine
+states.
+
+The properties of both proofs are also bound as concurrent SVA
+(``sm_seq_order_chk`` and ``sm_cmd_ring_chk``) in the top-level testbench and in
+the sm_seq and sm_cmd unit benches. In simulation the ring checker asserts the bound in own cycles
+(``a_progress``), the record write request two cycles after a completion taken
+with room in the completion ring (``a_record_after_status``) and the index
+update in the cycle after an OKAY record response (``a_index_after_record``).
+The response times of the benches are not bounded, so the bound in cycles is
+checked by the proof only.
 
 Coverage
 --------
