@@ -21,7 +21,7 @@ Missed targets
 - ``make pnr`` does not pass on the whole layout build. It was tried twice.
   The first run of sm_seq was stopped in detailed routing. The second routed
   sm_seq with no DRC violation, no unrouted net and positive setup and hold
-  slack at WC and BC (README), which is the best result so far. The other units
+  slack at WC and BC (``doc/implementation.rst``), which is the best result so far. The other units
   of the layout build are too large for one layout run here. sm_dma and sm_cmd
   have about 66,000 and 68,000 cells, and sm_ntt, sm_spad, sm_bconv and sm_mac
   290,000 to 410,000 each, while the detailed router of sm_seq already needed
@@ -42,7 +42,7 @@ Missed targets
   the first. We therefore checked every unit one at a time, its netlist in
   place of its RTL (``GLS_UNITS=sm_ntt make gls`` and so on), and both checks
   pass with each of the seven units and with sm_cmd, sm_dma and sm_seq
-  together (README). For sm_bconv and sm_spad we checked their modules from
+  together (``doc/implementation.rst``). For sm_bconv and sm_spad we checked their modules from
   the netlist of the whole layout build, put where the script looks for a
   unit netlist, since their RTL has not changed since that synthesis. The
   other units were synthesized from the current RTL.
@@ -82,9 +82,10 @@ Verification
   end. From the CPU time of the suite, the proofs (about 88 CPU minutes by
   the task times in ``dv/formal/README.rst``) and the mutants (about 30), it
   would need about 180 minutes there and miss the 120-minute limit.
-- The command-ring proof is of safety only (no entry skipped, repeated or
-  recorded out of order). That every pending entry is eventually recorded is
-  shown in simulation, not proven.
+- The command-ring progress proof assumes that sm_dma and sm_seq answer every
+  request. That sm_seq completes every command is shown in simulation only.
+  The simulation checks the bound in the engine's own cycles, not the bound in
+  cycles, because the response times of the benches are not bounded.
 - The NTT bank proof at N = 2^5 covers little on its own. With four
   butterflies there is one lane, and a stage's writes come 10 to 15 cycles
   after its reads, so no cycle at that size holds more than one access. Reads
