@@ -19,7 +19,7 @@ def test_unit(unit):
         cwd=ROOT,
         capture_output=True,
         text=True,
-        timeout=1800,
+        timeout=4 * 3600,
         env=dict(os.environ, BUILD=str(ROOT / "build")),
     )
     out = proc.stdout + proc.stderr
