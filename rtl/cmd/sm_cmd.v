@@ -1,9 +1,9 @@
 // Register block and command front end. An AXI4-Lite slave with one write and
 // one read in flight decodes the register map and holds the control registers,
 // sm_cmd_tables keeps the parameter sets, prime table and constant RAM, and
-// sm_cmd_ring runs the command and completion rings. Register writes take
-// effect in the cycle after the write response handshake, while a constant RAM
-// write is done before its response.
+// sm_cmd_ring runs the command and completion rings. Every write, constant RAM
+// included, is seen by reads taken in the cycle of its response handshake or
+// later, and by no read taken before.
 module sm_cmd #(
     parameter BUTTERFLIES = 16,
     parameter LOGN_MAX = 14,
@@ -198,6 +198,7 @@ module sm_cmd #(
   wire              wr_ram = wr_addr_reg[REG_AW-1];
   wire              wr_table = wr_set || wr_prime || wr_ram;
   wire              host_ram_grant;
+  wire              wr_ram_grant;
   wire              b_take = (wr_state_reg == WR_RESP) && s_axil_bready;
   wire              commit = b_take && !wr_refused_reg;
   wire [       7:0] wr_offset = {wr_addr_reg[5:0], 2'b00};
@@ -216,19 +217,17 @@ module sm_cmd #(
         end
         WR_DECODE: begin
           wr_refused_reg <= wr_table && locked;
-          if (wr_ram && !locked) begin
-            wr_state_reg <= WR_RAM;
-          end else begin
-            wr_state_reg <= WR_RESP;
-          end
+          wr_state_reg   <= WR_RESP;
         end
         WR_RAM: begin
-          if (host_ram_grant) begin
-            wr_state_reg <= WR_RESP;
+          if (wr_ram_grant) begin
+            wr_state_reg <= WR_IDLE;
           end
         end
         default: begin
-          if (s_axil_bready) begin
+          if (commit && wr_ram) begin
+            wr_state_reg <= WR_RAM;
+          end else if (s_axil_bready) begin
             wr_state_reg <= WR_IDLE;
           end
         end
@@ -360,6 +359,7 @@ module sm_cmd #(
   wire [      31:0] host_set_rdata;
   wire [      31:0] host_prime_rdata;
   wire [      31:0] host_ram_rdata;
+  wire              rd_ram_grant;
 
   wire              ar_take = rst_n && s_axil_arvalid && (rd_state_reg == RD_IDLE);
   wire              rd_csr = rd_addr_reg[REG_AW-1:6] == PAGE_CSR;
@@ -367,7 +367,6 @@ module sm_cmd #(
   wire              rd_prime = rd_addr_reg[REG_AW-1:8] == PAGE_PRIME;
   wire              rd_ram = rd_addr_reg[REG_AW-1];
   wire [       7:0] rd_offset = {rd_addr_reg[5:0], 2'b00};
-  wire              rd_ram_grant = host_ram_grant && (wr_state_reg != WR_RAM);
 
   // Upper address words are assigned by slice, because padding by replication
   // would be an empty replication at AXI_ADDR_W = 64.
@@ -457,9 +456,31 @@ module sm_cmd #(
   assign s_axil_rdata   = rd_data_reg;
   assign s_axil_rresp   = rd_slverr_reg ? RESP_SLVERR : RESP_OKAY;
 
-  // tables and constant RAM, the write side has the host RAM port first
-  wire        host_ram_req = (wr_state_reg == WR_RAM) || (rd_state_reg == RD_RAM);
-  wire        host_ram_we = wr_state_reg == WR_RAM;
+  // A constant RAM write is done after its response, so a read taken in the
+  // cycle of that response or later must go after it. Such a read still finds
+  // the write waiting in its decode cycle and yields to it, and every other
+  // read goes first, however long sm_bconv holds the port.
+  reg  rd_yield_reg;
+  wire wr_ram_wait = wr_state_reg == WR_RAM;
+  wire rd_ram_wait = rd_state_reg == RD_RAM;
+  wire wr_ram_first = wr_ram_wait && (!rd_ram_wait || rd_yield_reg);
+
+  assign wr_ram_grant = host_ram_grant && wr_ram_first;
+  assign rd_ram_grant = host_ram_grant && !wr_ram_first;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_yield_reg <= 1'b0;
+    end else if (rd_state_reg == RD_DECODE) begin
+      rd_yield_reg <= wr_ram_wait && !wr_ram_grant;
+    end else if (wr_ram_grant) begin
+      rd_yield_reg <= 1'b0;
+    end
+  end
+
+  // tables and constant RAM
+  wire        host_ram_req = wr_ram_wait || rd_ram_wait;
+  wire        host_ram_we = wr_ram_first;
   wire [12:0] host_ram_addr = host_ram_we ? wr_addr_reg[CONST_AW-1:0] : rd_addr_reg[CONST_AW-1:0];
   wire        host_set_we = commit && wr_set;
   wire        host_prime_we = commit && wr_prime;

@@ -6,13 +6,16 @@ module sm_cmd_chk #(
     input rst_n,
 
     // register slave
+    input [15:0] s_axil_awaddr,
     input        s_axil_awvalid,
     input        s_axil_awready,
+    input [31:0] s_axil_wdata,
     input        s_axil_wvalid,
     input        s_axil_wready,
     input        s_axil_bvalid,
     input        s_axil_bready,
     input [ 1:0] s_axil_bresp,
+    input [15:0] s_axil_araddr,
     input        s_axil_arvalid,
     input        s_axil_arready,
     input        s_axil_rvalid,
@@ -116,6 +119,58 @@ module sm_cmd_chk #(
   ) && $stable(
       s_axil_rresp
   ));
+
+  // Read against the last write of one word. Only words that keep all 32
+  // bits and that nothing but the host changes are followed, so the read must
+  // return the data of the last OKAY write whose response handshake came in
+  // the cycle of its AR handshake or earlier.
+  function automatic bit plain_word(input [13:0] word);
+    plain_word = word == 14'h010 || word == 14'h018 || word == 14'h020 ||
+                 (word[13:8] == 6'h01 && word[2:0] != 3'd7) || word[13];
+  endfunction
+
+  reg [13:0] open_word_reg;
+  reg [31:0] open_data_reg;
+  reg [13:0] last_word_reg;
+  reg [31:0] last_data_reg;
+  reg last_valid_reg;
+  reg [31:0] expect_data_reg;
+  reg expect_valid_reg;
+
+  wire b_okay = s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00;
+  wire b_plain = b_okay && plain_word(open_word_reg);
+  wire [13:0] ar_word = s_axil_araddr[15:2];
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      open_word_reg <= s_axil_awaddr[15:2];
+      open_data_reg <= s_axil_wdata;
+    end
+    if (!rst_n) begin
+      last_valid_reg   <= 1'b0;
+      expect_valid_reg <= 1'b0;
+    end else begin
+      if (b_plain) begin
+        last_word_reg  <= open_word_reg;
+        last_data_reg  <= open_data_reg;
+        last_valid_reg <= 1'b1;
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        if (b_plain && open_word_reg == ar_word) begin
+          expect_data_reg  <= open_data_reg;
+          expect_valid_reg <= 1'b1;
+        end else begin
+          expect_data_reg  <= last_data_reg;
+          expect_valid_reg <= last_valid_reg && last_word_reg == ar_word;
+        end
+      end
+    end
+  end
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && s_axil_rready && s_axil_rresp == 2'b00 && expect_valid_reg |->
+      s_axil_rdata == expect_data_reg);
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
@@ -227,13 +282,16 @@ bind sm_cmd sm_cmd_chk #(
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .s_axil_awaddr (s_axil_awaddr),
     .s_axil_awvalid(s_axil_awvalid),
     .s_axil_awready(s_axil_awready),
+    .s_axil_wdata  (s_axil_wdata),
     .s_axil_wvalid (s_axil_wvalid),
     .s_axil_wready (s_axil_wready),
     .s_axil_bvalid (s_axil_bvalid),
     .s_axil_bready (s_axil_bready),
     .s_axil_bresp  (s_axil_bresp),
+    .s_axil_araddr (s_axil_araddr),
     .s_axil_arvalid(s_axil_arvalid),
     .s_axil_arready(s_axil_arready),
     .s_axil_rvalid (s_axil_rvalid),
