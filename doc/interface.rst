@@ -219,8 +219,47 @@ A write to a ``SET``, ``PRIME`` or ``CONST`` register while ``STATUS.ACTIVE``
 is set and ``STATUS.HALTED`` is clear is refused with SLVERR and changes
 nothing. A read of ``CONST`` in the same condition returns zero with SLVERR,
 because the engine owns the RAM port. Every other access is accepted at any
-time. Writes to ``CTRL``, ``IRQ_STATUS``, ``IRQ_ENABLE`` and the index
-registers take effect in the cycle after the write response handshake.
+time.
+
+Reads that meet a write
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The read and write channels of the register slave are independent, so a read
+can be taken while a write is in flight, to the same register or to another.
+Every write, to a register, a table entry or the constant RAM, takes effect in
+the cycle after its B handshake, and a read returns the register as it stands
+in the cycle after its AR handshake. A read of the register being written
+therefore returns the new value exactly when its AR handshake comes in the
+same cycle as the write's B handshake or later:
+
+========================================== ==============
+AR handshake of the read                   Value returned
+========================================== ==============
+Before, or with, the write's AW and W      Old
+After AW and W, before B                   Old
+With B, or later                           New
+========================================== ==============
+
+For example, a read taken in the same cycle as the AW and W handshake of a
+write to the same register always returns the old value, because B comes
+later. A host that needs the new value waits for the write response before it
+issues the read.
+
+The rule covers the side effects that show in other registers too. A
+``CMD_TAIL`` write that makes ``CMD_HEAD`` and ``CMD_TAIL`` differ sets
+``STATUS.ACTIVE``, ``RESUME`` clears ``STATUS.HALTED`` and ``FATAL_CLEAR``
+clears ``STATUS.FATAL`` in the cycle after the B handshake, and a W1C write
+clears its ``IRQ_STATUS`` bits then. A ``STATUS`` or ``IRQ_STATUS`` read taken
+with that B handshake or later sees the change. Values that the engine moves
+on its own, such as ``STATUS.RUNNING``, ``CMD_HEAD``, ``CPL_TAIL``, the error
+registers and the ``IRQ_STATUS`` bits it sets, are read as they stand in the
+cycle after the AR handshake, with no fixed timing against the write that
+started them.
+
+The refusal of a table access while active uses the state seen by a
+``STATUS`` read taken with the access. A write is refused when ``ACTIVE`` is
+set and ``HALTED`` is clear in the cycle after its AW and W handshake, and a
+``CONST`` read when they are so in the cycle after its AR handshake.
 
 Commands
 --------
