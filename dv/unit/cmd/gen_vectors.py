@@ -182,7 +182,7 @@ def commands(rng, args, cfg):
                 delay = 400
             elif roll < 0.40:
                 flags |= FLAG_DISABLE
-                delay = 100
+                delay = 400
         if phase == PHASE_MAIN and i == 1:
             flags |= FLAG_PROBE_LOCKED
             delay = 400

@@ -475,6 +475,102 @@ module tb_cmd;
     repeat (count) @(posedge clk);
   endtask
 
+  // order of a read's AR handshake against a write's AW/W and B handshakes
+  localparam ORDER_BEFORE = 0;
+  localparam ORDER_WITH_WRITE = 1;
+  localparam ORDER_BETWEEN = 2;
+  localparam ORDER_WITH_RESPONSE = 3;
+  localparam ORDER_AFTER = 4;
+
+  function automatic string order_name(int order);
+    case (order)
+      ORDER_BEFORE: return "before AW and W";
+      ORDER_WITH_WRITE: return "with AW and W";
+      ORDER_BETWEEN: return "between AW/W and B";
+      ORDER_WITH_RESPONSE: return "with B";
+      default: return "after B";
+    endcase
+  endfunction
+
+  // A write and a read, each valid and BREADY rising at its own cycle
+  // counted from the first. Returns the read data and the order of the
+  // handshakes as seen at the ports.
+  task automatic write_read_timed(input logic [15:0] waddr, input logic [31:0] wdata,
+                                  input logic [15:0] raddr, input int aw_at, input int w_at,
+                                  input int ar_at, input int b_at, output logic [31:0] rdata,
+                                  output int order);
+    bit aw_done;
+    bit w_done;
+    bit ar_done;
+    bit b_done;
+    bit r_done;
+    int aw_step;
+    int w_step;
+    int ar_step;
+    int b_step;
+    int write_step;
+    logic [1:0] bresp;
+    logic [1:0] rresp;
+    aw_done = 0;
+    w_done  = 0;
+    ar_done = 0;
+    b_done  = 0;
+    r_done  = 0;
+    for (int step = 0; !(b_done && r_done); step++) begin
+      if (step > 1000) begin
+        check_true($sformatf("write %04h and read %04h finished", waddr, raddr), 0);
+        break;
+      end
+      @(negedge clk);
+      s_axil_awaddr  = waddr;
+      s_axil_wdata   = wdata;
+      s_axil_araddr  = raddr;
+      s_axil_awvalid = !aw_done && step >= aw_at;
+      s_axil_wvalid  = !w_done && step >= w_at;
+      s_axil_arvalid = !ar_done && step >= ar_at;
+      s_axil_bready  = !b_done && step >= b_at;
+      s_axil_rready  = !r_done;
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_done = 1;
+        aw_step = step;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_done = 1;
+        w_step = step;
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_done = 1;
+        ar_step = step;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        b_done = 1;
+        b_step = step;
+        bresp  = s_axil_bresp;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        r_done = 1;
+        rdata  = s_axil_rdata;
+        rresp  = s_axil_rresp;
+      end
+    end
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready  = 1'b0;
+    s_axil_rready  = 1'b0;
+    check($sformatf("timed write %04h response", waddr), bresp, OKAY);
+    check($sformatf("timed read %04h response", raddr), rresp, OKAY);
+
+    write_step = aw_step > w_step ? aw_step : w_step;
+    if (ar_step < write_step) order = ORDER_BEFORE;
+    else if (ar_step == write_step) order = ORDER_WITH_WRITE;
+    else if (ar_step < b_step) order = ORDER_BETWEEN;
+    else if (ar_step == b_step) order = ORDER_WITH_RESPONSE;
+    else order = ORDER_AFTER;
+  endtask
+
   // memory holding descriptors and records, 32-byte words
   logic   [ 255:0] memory                                                [logic [AW-6:0]];
 
@@ -1023,6 +1119,81 @@ module tb_cmd;
     end
   endtask
 
+  // Every start cycle of AW, W, AR and BREADY within a few cycles, on one
+  // word. The read must return the new value exactly when its AR handshake
+  // comes in the cycle of the write's B handshake or later. A doorbell sweep
+  // writes CMD_TAIL and reads STATUS.ACTIVE instead.
+  task automatic sweep_word(input logic [15:0] waddr, input logic [31:0] mask, input bit doorbell,
+                            input string name);
+    logic [15:0] raddr;
+    logic [31:0] current;
+    logic [31:0] value;
+    logic [31:0] next;
+    logic [31:0] data;
+    int order;
+    int seen[5];
+    int bready_at[3] = '{0, 2, 4};
+    raddr = doorbell ? R_STATUS : waddr;
+    value = doorbell ? 32'd0 : $urandom;
+    write_ok(waddr, value);
+    current = value & mask;
+    read_check(raddr, current);
+    foreach (seen[k]) seen[k] = 0;
+    for (int aw_at = 0; aw_at < 3; aw_at++) begin
+      for (int w_at = 0; w_at < 3; w_at++) begin
+        for (int ar_at = 0; ar_at < 8; ar_at++) begin
+          foreach (bready_at[b]) begin
+            if (doorbell) begin
+              value = current == 32'd0 ? $urandom_range(1, 3) : 32'd0;
+              next  = value != 32'd0 ? ST_ACTIVE : 32'd0;
+            end else begin
+              do value = $urandom; while ((value & mask) == current);
+              next = value & mask;
+            end
+            write_read_timed(waddr, value, raddr, aw_at, w_at, ar_at, bready_at[b], data, order);
+            seen[order]++;
+            check($sformatf("%s read %s", name, order_name(order)), data,
+                  order >= ORDER_WITH_RESPONSE ? next : current);
+            current = next;
+          end
+        end
+      end
+    end
+    foreach (seen[k]) begin
+      check_true($sformatf("%s read %s exercised", name, order_name(k)), seen[k] > 0);
+    end
+  endtask
+
+  // Runs while the ring is idle and the tables are loaded, with the crd port
+  // busy every other cycle on average, and leaves the tables as loaded.
+  task automatic check_write_read_order();
+    int w;
+    int c;
+    logic [15:0] const_addr;
+    sweep_word(R_WS_BASE_LO, 32'hFFFF_FFFF, 0, "WS_BASE_LO");
+    sweep_word(R_IRQ_ENABLE, 32'h7, 0, "IRQ_ENABLE");
+    sweep_word(R_CMD_LOG2SIZE, 32'hF, 0, "CMD_LOG2SIZE");
+    sweep_word(R_CTRL, 32'h1, 0, "CTRL");
+    write_ok(R_CTRL, 32'h0);
+    write_ok(R_CMD_LOG2SIZE, 32'h2);
+    sweep_word(R_CMD_TAIL, ST_ACTIVE, 1, "CMD_TAIL doorbell, STATUS");
+    write_ok(R_CMD_TAIL, 32'h0);
+    write_ok(R_CMD_LOG2SIZE, 32'h0);
+    write_ok(R_IRQ_ENABLE, 32'h0);
+
+    // parameter-set T word, prime-table word and constant RAM word
+    w = 8 * $urandom_range(0, 7) + 1;
+    sweep_word(R_SET + 16'(4 * w), 32'h0003_FFFF, 0, "SET T");
+    write_ok(R_SET + 16'(4 * w), sets_vec[w][31:0]);
+    w = 8 * $urandom_range(0, 31) + $urandom_range(0, 6);
+    sweep_word(R_PRIME + 16'(4 * w), 32'hFFFF_FFFF, 0, "PRIME");
+    write_ok(R_PRIME + 16'(4 * w), primes_vec[w][31:0]);
+    c = $urandom_range(0, nconsts - 1);
+    const_addr = R_CONST + 16'(4 * consts_vec[c][44:32]);
+    sweep_word(const_addr, 32'hFFFF_FFFF, 0, "CONST");
+    write_ok(const_addr, consts_vec[c][31:0]);
+  endtask
+
   task automatic configure_rings();
     write_ok(R_CMD_BASE_LO, cmd_base[31:0]);
     write_ok(R_CMD_BASE_HI, cmd_base[63:32]);
@@ -1136,11 +1307,29 @@ module tb_cmd;
     end
   endtask
 
+  // A write with a side effect against a read that shows it. The response
+  // comes in step 4, and the read is taken one step before it or with it. No
+  // engine event can touch the masked bits that soon.
+  int side_seen[5];
+
+  task automatic side_effect_timed(input logic [15:0] waddr, input logic [31:0] value,
+                                   input logic [15:0] raddr, input logic [31:0] mask,
+                                   input logic [31:0] old_value, input logic [31:0] new_value,
+                                   input int parity, input string what);
+    logic [31:0] data;
+    int order;
+    write_read_timed(waddr, value, raddr, 0, 0, 3 + parity % 2, 4, data, order);
+    side_seen[order]++;
+    check($sformatf("%s, read %s", what, order_name(order)), data & mask,
+          order >= ORDER_WITH_RESPONSE ? new_value : old_value);
+  endtask
+
   task automatic handle_halt();
     int index;
     int w;
     int c;
     logic [31:0] data;
+    logic [31:0] status;
     index = cur - 1;
     wait_cycles($urandom_range(20, 60));
     read_check(R_STATUS, (cur != posted ? ST_ACTIVE : 32'd0) | ST_HALTED);
@@ -1164,17 +1353,22 @@ module tb_cmd;
     read_check(R_CONST + 16'(4 * consts_vec[c][44:32]), consts_vec[c][31:0]);
     write_ok(R_CONST + 16'(4 * consts_vec[c][44:32]), consts_vec[c][31:0]);
 
-    write_ok(R_IRQ_STATUS, 32'h2);
+    read_value(R_IRQ_STATUS, data);
+    side_effect_timed(R_IRQ_STATUS, 32'h2, R_IRQ_STATUS, 32'h7, data, data & ~32'h2,
+                      halts_handled, "IRQ_STATUS against a W1C of HALT");
+    status = (cur != posted ? ST_ACTIVE : 32'd0) | ST_HALTED;
     if (resumes_disabled == 0 || $urandom_range(0, 1) == 1) begin
       // RESUME with ENABLE clear leaves HALTED, fetches nothing and keeps the error
-      write_ok(R_CTRL, 32'h2);
+      side_effect_timed(R_CTRL, 32'h2, R_STATUS, 32'hF, status, status & ~ST_HALTED,
+                        halts_handled + 1, "STATUS against RESUME with ENABLE clear");
       wait_cycles(20);
       read_check(R_STATUS, cur != posted ? ST_ACTIVE : 32'd0);
       check_err_regs(index);
       write_ok(R_CTRL, 32'h1);
       resumes_disabled++;
     end else begin
-      write_ok(R_CTRL, 32'h3);
+      side_effect_timed(R_CTRL, 32'h3, R_STATUS, ST_HALTED, ST_HALTED, 32'd0, halts_handled + 1,
+                        "STATUS.HALTED against RESUME");
     end
     halts_handled++;
   endtask
@@ -1205,11 +1399,14 @@ module tb_cmd;
     read_check(R_CMD_HEAD, v_slot(index));
     read_check(R_CPL_TAIL, v_cpl_slot(index));
     check_err_regs(index);
-    write_ok(R_IRQ_STATUS, 32'h4);
+    read_value(R_IRQ_STATUS, data);
+    side_effect_timed(R_IRQ_STATUS, 32'h4, R_IRQ_STATUS, 32'h7, data, data & ~32'h4,
+                      fatals_handled, "IRQ_STATUS against a W1C of FATAL");
     if (attempt >= v_rec_fails(index) && (clears_disabled == 0 || $urandom_range(0, 1) == 1)) begin
       // FATAL_CLEAR with ENABLE clear still writes the record again, and the
       // error stays until the next fetch
-      write_ok(R_CTRL, 32'h4);
+      side_effect_timed(R_CTRL, 32'h4, R_STATUS, ST_FATAL, ST_FATAL, 32'd0, fatals_handled + 1,
+                        "STATUS.FATAL against FATAL_CLEAR with ENABLE clear");
       wait_record(index, "record rewrite with ENABLE clear");
       wait_cycles(20);
       read_check(R_STATUS, (cur != posted ? ST_ACTIVE : 32'd0) |
@@ -1218,7 +1415,8 @@ module tb_cmd;
       write_ok(R_CTRL, 32'h1);
       clears_disabled++;
     end else begin
-      write_ok(R_CTRL, 32'h5);
+      side_effect_timed(R_CTRL, 32'h5, R_STATUS, ST_FATAL, ST_FATAL, 32'd0, fatals_handled + 1,
+                        "STATUS.FATAL against FATAL_CLEAR");
     end
     fatals_handled++;
   endtask
@@ -1452,6 +1650,7 @@ module tb_cmd;
     check_reset_values(16'hFFFF);
     check_access_types();
     load_tables();
+    check_write_read_order();
     check_tables();
     ports_check = 1;
     bench_quiet = 0;
@@ -1470,6 +1669,9 @@ module tb_cmd;
     check_true("FATAL_CLEAR with ENABLE clear exercised", clears_disabled > 0);
     check_true("failed rewrite exercised", refatals > 0);
     check_true("failed record after an AXI error exercised", late_fatals > 0);
+    check_true("side effect read before the response exercised", side_seen[ORDER_BETWEEN] > 0);
+    check_true("side effect read with the response exercised",
+               side_seen[ORDER_WITH_RESPONSE] > 0);
     check_err_regs(nmain - 1);
     check_true("crd port exercised", crd_reads > 100);
     check_tables();
