@@ -362,11 +362,13 @@ task test_reset_while_stopped();
   finish_case();
 endtask
 
-// A write and a read presented to the register slave in the same cycle. The
-// specification does not say which value a read of the register being
-// written returns, so either is accepted and counted. Both must complete
-// with OKAY, the written value must stick, and a read of another register
-// must return that register's value.
+// A write and a read presented to the register slave in the same cycle, the
+// read first on the register being written and then on another one. A read
+// of the written register returns the new value exactly when its AR handshake
+// comes in the cycle of the write's B handshake or later, and the old value
+// otherwise. Both must complete with OKAY and the written value must stick.
+// The BFM gives the AW, W and AR cycles, and the AR and B handshakes are also
+// taken from the ports, in tb cycles, to place the read against the response.
 task test_axil_write_read_same_cycle();
   reg_step_t steps[$];
   int unsigned addrs[$];
@@ -374,8 +376,7 @@ task test_axil_write_read_same_cycle();
   int unsigned old_count;
   int unsigned new_count;
   int unsigned same_cycle;
-  int unsigned same_old;
-  int unsigned same_new;
+  int unsigned after_response;
   setup_plain_engine();
   steps.push_back(step_write(REG_CTRL, 32'h0));
   reg_script(steps, "engine disabled");
@@ -409,19 +410,24 @@ task test_axil_write_read_same_cycle();
   old_count = 0;
   new_count = 0;
   same_cycle = 0;
-  same_old = 0;
-  same_new = 0;
+  after_response = 0;
   for (int round = 0; round < 8; round++) begin
     foreach (addrs[i]) begin
       bit [31:0] previous;
       bit [31:0] value;
       bit [31:0] data;
+      bit [31:0] expected;
       bit [ 1:0] write_resp;
       bit [ 1:0] read_resp;
       int unsigned aw_cycle;
       int unsigned w_cycle;
       int unsigned ar_cycle;
       int unsigned other;
+      longint unsigned ar_at;
+      longint unsigned b_at;
+      bit ar_seen;
+      bit b_seen;
+      bit pair_done;
       reg_read(addrs[i], previous);
       value = $urandom & masks[i];
       // the same register, then a different one
@@ -434,23 +440,49 @@ task test_axil_write_read_same_cycle();
           previous = data;
         end
         repeat ($urandom_range(3, 0)) @(posedge clk);
-        u_axil.write_and_read(addrs[i][15:0], value, other[15:0], data, write_resp, read_resp,
-                              aw_cycle, w_cycle, ar_cycle);
+        ar_seen = 1'b0;
+        b_seen = 1'b0;
+        pair_done = 1'b0;
+        fork
+          begin
+            u_axil.write_and_read(addrs[i][15:0], value, other[15:0], data, write_resp, read_resp,
+                                  aw_cycle, w_cycle, ar_cycle);
+            pair_done = 1'b1;
+          end
+          while (!pair_done) begin
+            @(posedge clk);
+            if (s_axil_arvalid && s_axil_arready) begin
+              ar_seen = 1'b1;
+              ar_at = cycle;
+            end
+            if (s_axil_bvalid && s_axil_bready) begin
+              b_seen = 1'b1;
+              b_at = cycle;
+            end
+          end
+        join
         if (u_axil.error_count != 0) fail({"axil: ", u_axil.first_error});
         if (write_resp != RESP_OKAY || read_resp != RESP_OKAY)
           fail($sformatf("write 0x%04h with read 0x%04h: responses %0d and %0d", addrs[i], other,
                          write_resp, read_resp));
+        if (!ar_seen || !b_seen)
+          fail($sformatf("write 0x%04h with read 0x%04h: AR or B handshake not seen at the ports",
+                         addrs[i], other));
         if (aw_cycle == ar_cycle && w_cycle == ar_cycle) same_cycle++;
         shadow[addrs[i]] = value;
         if (pass == 0) begin
+          expected = ar_at >= b_at ? value : previous;
           if (data == previous) old_count++;
           else if (data == value) new_count++;
-          if (aw_cycle == ar_cycle && w_cycle == ar_cycle && data == previous) same_old++;
-          if (aw_cycle == ar_cycle && w_cycle == ar_cycle && data == value) same_new++;
-          if (data != previous && data != value)
+          if (ar_at >= b_at) after_response++;
+          if (data != expected)
             fail($sformatf(
-                 "read of 0x%04h written in the same cycle returned 0x%08h, old 0x%08h, new 0x%08h",
+                 "read of 0x%04h with AR in cycle %0d (AW %0d, W %0d) and B %0d cycles after AR returned 0x%08h, old 0x%08h, new 0x%08h",
                  addrs[i],
+                 ar_cycle,
+                 aw_cycle,
+                 w_cycle,
+                 longint'(b_at - ar_at),
                  data,
                  previous,
                  value
@@ -464,8 +496,8 @@ task test_axil_write_read_same_cycle();
       end
     end
   end
-  $display("[%0t] TB write_read_same_cycle: read of the written register gave the old value %0d and the new %0d times, %0d pairs taken in one cycle (%0d old, %0d new among those of one register)",
-           $time, old_count, new_count, same_cycle, same_old, same_new);
+  $display("[%0t] TB write_read_same_cycle: read of the written register gave the old value %0d and the new %0d times, %0d pairs taken in one cycle, %0d reads taken with or after the write response",
+           $time, old_count, new_count, same_cycle, after_response);
   steps.push_back(step_expect(REG_STATUS, 32'h0, 32'hF));
   reg_script(steps, "idle after the accesses");
   if (u_mem.ar_count != 0 || u_mem.aw_count != 0) fail("memory traffic without a command");
