@@ -1159,10 +1159,15 @@ Command front end (sm_cmd)
 
 The AXI4-Lite slave handles one write and one read at a time. A write is taken
 when both AW and W are valid, decoded in the next cycle (refused with SLVERR for
-a table write while locked) and answered. A constant RAM access goes through an
-extra state that waits for a cycle when sm_bconv does not use the RAM port, and
-a read returns the RAM word one cycle after the access. Control registers and
-tables change in the cycle after the write response handshake.
+a table write while locked) and answered. Control registers and tables change
+in the cycle after the write response handshake. A constant RAM access goes
+through an extra state that waits for a cycle when sm_bconv does not use the
+RAM port, and a read returns the RAM word one cycle after the access. The RAM
+write is made after the write response, so that it becomes visible to reads
+at the same point as a register write. A read whose AR handshake comes in the
+response cycle or later still finds that write waiting when it is decoded,
+and ``rd_yield_reg`` makes it wait for the write, while every earlier read
+goes first.
 
 ``sm_cmd_tables`` keeps the eight parameter sets and the prime table in flops,
 with one array per prime field, and the constant RAM in an ``sm_ram_sp`` of

@@ -114,9 +114,8 @@ Verification
   proof of ``make formal`` (task ``m32``) shows that it is equivalent, but
   ``make mutants`` still counts it as a waived survivor, because the runner
   takes equivalence only from its own eqy proofs.
-- ``interface.rst`` does not say which value a register read returns when
-  it is taken in the same cycle as a write to the same register, or that
-  either value may be returned. ``test_accept.py::test_interface_rule``
-  (``axil_write_read``) therefore accepts the old or the new value and only
-  logs the counts. On seed 1 all 88 such pairs were taken in one cycle, and
-  the read returned the new value in 16 of them.
+- The bench's AXI4-Lite master presents a write and a read together, so the
+  top-level test ``axil_write_read`` only meets the case in which the read
+  returns the old value. The other orders of a read against a write are
+  checked in the sm_cmd unit bench and by ``a_read_after_write``, which follows
+  only full 32-bit words that nothing but the host changes.
