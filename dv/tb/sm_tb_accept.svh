@@ -44,6 +44,8 @@ task test_enable_clear();
   steps.push_back(step_write(REG_CTRL, 32'h0));
   reg_script(steps, "ENABLE cleared");
   wait_records(1, timeout_cycles);
+  if (u_mem.ar_cmd_count != 1)
+    fail($sformatf("enable_clear: %0d descriptor fetches with ENABLE clear", u_mem.ar_cmd_count));
   compare_words(expected, "output of the command running when ENABLE was cleared");
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE, 32'hF));
   steps.push_back(step_expect(REG_CMD_HEAD, 32'h1));
@@ -976,6 +978,7 @@ task test_fatal_rules();
   bit [31:0] status;
   longint unsigned start;
   int unsigned attempts;
+  int unsigned failures;
   need_case();
   reg_override[REG_CMD_LOG2SIZE] = 2;
   program_case();
@@ -1014,13 +1017,17 @@ task test_fatal_rules();
 
   // FATAL_CLEAR with the fault still there
   attempts = u_mem.aw_cpl_count;
+  failures = u_mem.error_events.size();
   steps.push_back(step_write(REG_CTRL, CTRL_ENABLE | CTRL_FATAL_CLEAR));
   reg_script(steps, "FATAL_CLEAR with the fault left");
   start = cycle;
-  while (u_mem.aw_cpl_count == attempts || u_mem.b_cpl_count + u_mem.error_events.size() == 0) begin
+  while (u_mem.aw_cpl_count == attempts || u_mem.error_events.size() == failures) begin
     @(posedge clk);
-    if (cycle - start > 100000) fail("fatal_rules: FATAL_CLEAR wrote no record");
+    if (cycle - start > 100000) fail("fatal_rules: FATAL_CLEAR got no failed record write");
   end
+  if (!u_mem.error_events[failures].write || u_mem.error_events[failures].addr != cpl_base)
+    fail($sformatf("fatal_rules: second error at 0x%010h is not the record write",
+                   u_mem.error_events[failures].addr));
   repeat (2000) @(posedge clk);
   push_err_regs(steps, info, cpl_base);
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_FATAL, 32'hF));
