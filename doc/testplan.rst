@@ -223,6 +223,13 @@ narrow builds.
        2,048 and 4,094 to 4,097 run ``mulrelin_l1`` and are checked
        bit-exact. Four of them run back to back across the wrap. The others
        carry a bad opcode and cost a fetch, a record and a ``RESUME``
+   * - ``test_accept.py::test_key_fetch_middle``
+     - SLVERR or DECERR on the key read that follows 40 to 70 % of the key's
+       full bursts, on random MUL_RELIN cases with two to four digits on the
+       default, mid and small builds, with the checks of ``error_rules``. No
+       output write may follow the error. The test fails unless the failing
+       read comes between a quarter and three quarters of the key bursts that
+       the clean copy reads
 
 Unit benches
 ------------

@@ -839,6 +839,30 @@ task error_window(string target, desc_t desc, set_t set, output window_t window)
   end
 endtask
 
+// burst counts of one window
+bit window_watch;
+bit window_writes;
+window_t window_counted;
+int unsigned window_bursts;
+
+// Counts the read (or write) bursts that the block issues into
+// window_counted while window_watch is set.
+task count_window_bursts();
+  while (window_watch) begin
+    @(posedge clk);
+    if (!window_writes && m_axi_arvalid && m_axi_arready &&
+        overlaps(longint'(m_axi_araddr), 1, window_counted))
+      window_bursts++;
+    if (window_writes && m_axi_awvalid && m_axi_awready &&
+        overlaps(longint'(m_axi_awaddr), 1, window_counted))
+      window_bursts++;
+  end
+endtask
+
+function longint unsigned full_burst_bytes();
+  return 64'd16 * (AXI_DATA_W / 8);
+endfunction
+
 // CTRL with ENABLE and, at random, RESUME and FATAL_CLEAR
 function bit [31:0] ctrl_noise();
   return CTRL_ENABLE | ($urandom_range(1) ? CTRL_RESUME : 0) |
@@ -849,10 +873,14 @@ endfunction
 // ws, +write for writes), with a copy queued behind it. RESUME and
 // FATAL_CLEAR are written at random times while it runs, also while its
 // AXI_ERROR record waits for its write response, and must be ignored, so the
-// ring still halts. While halted, writes to ERR_INFO and ERR_ADDR and a
-// FATAL_CLEAR change nothing. The error registers keep the error through
-// RESUME and are cleared by the next descriptor fetch, and the copy runs
-// bit-exact.
+// ring still halts, and no output write may follow the error. While halted,
+// writes to ERR_INFO and ERR_ADDR and a FATAL_CLEAR change nothing. The error
+// registers keep the error through RESUME and are cleared by the next
+// descriptor fetch, and the copy runs bit-exact.
+// With +key_percent=P the key read that fails is the one after P % of the
+// key's full bursts, so that the error can land in the middle of the key
+// fetch instead of in its first limb. The log line gives the failing burst's
+// place and the bursts that the clean copy reads in the same window.
 task test_error_rules();
   reg_step_t steps[$];
   desc_t desc;
@@ -867,6 +895,9 @@ task test_error_rules();
   longint unsigned err_addr;
   longint unsigned start;
   int unsigned noise;
+  int unsigned key_percent;
+  int unsigned failed_bursts;
+  string channel;
   need_case();
   if (!$value$plusargs("target=%s", target)) target = "key";
   write = $test$plusargs("write") != 0;
@@ -875,6 +906,21 @@ task test_error_rules();
   first_command(desc, set);
   expected_output(desc, set, expected);
   error_window(target, desc, set, window);
+  if ($value$plusargs("key_percent=%d", key_percent)) begin
+    if (target != "key" || write) fail("error_rules: +key_percent needs +target=key and reads");
+    u_mem.err_after = int'((window.hi - window.lo) / full_burst_bytes() * key_percent / 100);
+    if (u_mem.err_after == 0) u_mem.err_after = 1;
+  end
+  window_counted = window;
+  window_writes = write;
+  window_bursts = 0;
+  window_watch = 1'b1;
+  fork
+    count_window_bursts();
+  join_none
+  u_mem.watch_enable = 1'b1;
+  u_mem.watch_window.lo = desc.addr_out;
+  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
   if (write) begin
     u_mem.err_wr_enable  = 1'b1;
     u_mem.err_wr_window  = window;
@@ -923,6 +969,8 @@ task test_error_rules();
   expect_record(0, desc.tag, RECORD_AXI_ERROR, info, err_addr, "error_rules record");
   u_mem.err_rd_enable = 1'b0;
   u_mem.err_wr_enable = 1'b0;
+  u_mem.watch_enable = 1'b0;
+  failed_bursts = window_bursts;
   push_err_regs(steps, info, err_addr);
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));
   reg_script(steps, "halted although RESUME was written while the command ran");
@@ -950,16 +998,31 @@ task test_error_rules();
   reg_script(steps, "RESUME with ENABLE clear");
   halt_seen = 1'b0;
   expect_no_fetch(2000, 1, "RESUME with ENABLE clear");
+  window_bursts = 0;
   steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
   reg_script(steps, "ENABLE");
   wait_fetches(1, "error_rules after RESUME");
   push_err_regs(steps, 32'h0, 64'h0);
   reg_script(steps, "error registers once the next fetch started");
   wait_records(2, timeout_cycles);
+  window_watch = 1'b0;
   expect_record(1, second.tag, RECORD_DONE, 32'h0, 64'h0, "command after RESUME");
   compare_words(expected, "output after the error rules");
   push_err_regs(steps, 32'h0, 64'h0);
   reg_script(steps, "error registers after a clean command");
+  if (write) channel = "write";
+  else channel = "read";
+  $display("[%0t] TB error_rules: error on %s burst %0d of the %s window at 0x%010h, %0d bursts there before the abort, %0d in the clean copy",
+           $time, channel, u_mem.err_after, target, err_addr, failed_bursts, window_bursts);
+  if (target == "key") begin
+    longint unsigned limb;
+    int unsigned per_digit;
+    limb = (err_addr - window.lo) / limb_bytes(set);
+    per_digit = set.l + set.alpha;
+    $display("[%0t] TB error_rules: failing key limb %0d, digit %0d of %0d, polynomial %0d, limb %0d of %0d",
+             $time, limb, limb / (2 * per_digit), set.dnum, (limb / per_digit) % 2,
+             limb % per_digit, per_digit);
+  end
   finish_case();
 endtask
 

@@ -3,6 +3,7 @@
 import fcntl
 import json
 import random
+import re
 
 import pytest
 
@@ -209,3 +210,35 @@ def test_random_rule(ident, build, seed, shape, test, extra, bench, sim_timeout)
                 f"+err_resp={rng.choice([2, 3])}", f"+axil_unaligned_pct={rng.choice([10, 40])}"]
     plusargs += extra + memory_profile(seed) + seed_args(seed)
     run(binary, BUILD / f"tb_{build}" / f"accept_{ident}_s{seed}.log", plusargs, sim_timeout)
+
+
+# SLVERR on the key read that follows a given share of the key's full bursts, so that
+# the error lands in the middle of the key fetch: id, build, seed, shape, percent
+KEY_SHAPE = dict(ERROR_SHAPE, l=[4])
+KEY_MIDDLE_RUNS = [
+    ("key_middle_55", "default", 141, KEY_SHAPE, 55),
+    ("key_middle_70", "default", 142, dict(KEY_SHAPE, l=[6]), 70),
+    ("key_middle_mid", "mid", 242, dict(KEY_SHAPE, logn=[13]), 40),
+    ("key_middle_small", "small", 346, dict(KEY_SHAPE, l=[2]), 60),
+]
+KEY_LINE = re.compile(r"error on read burst (\d+) of the key window .*, (\d+) in the clean copy")
+
+
+@pytest.mark.parametrize("ident,build,seed,shape,percent",
+                         [pytest.param(*run, id=run[0]) for run in KEY_MIDDLE_RUNS])
+def test_key_fetch_middle(ident, build, seed, shape, percent, bench, sim_timeout):
+    """The failing key read comes between a quarter and three quarters of the key's bursts."""
+    binary = bench(build)
+    case_dir = random_case(build, seed, shape)
+    rng = random.Random(seed)
+    plusargs = ["+test=error_rules", f"+case={case_dir}", "+target=key",
+                f"+key_percent={percent}", f"+err_resp={rng.choice([2, 3])}"]
+    plusargs += memory_profile(seed) + seed_args(seed)
+    log = BUILD / f"tb_{build}" / f"accept_{ident}_s{seed}.log"
+    output = run(binary, log, plusargs, sim_timeout)
+    found = KEY_LINE.search(output)
+    assert found, f"no key burst count in {log}"
+    failing, clean = int(found.group(1)), int(found.group(2))
+    assert 4 * failing >= clean and 4 * failing <= 3 * clean, \
+        f"key read {failing} of {clean} is not in the middle of the fetch, see {log}"
+
