@@ -230,6 +230,23 @@ narrow builds.
        output write may follow the error. The test fails unless the failing
        read comes between a quarter and three quarters of the key bursts that
        the clean copy reads
+   * - ``test_accept.py::test_in_traffic``, ``reset_running``
+     - Resets while the first command of ``mulrelin_l1`` or
+       ``mulrelin_l4_d3`` runs, at points drawn over all the bursts of a
+       clean run of it, before its record and with a register read in
+       flight. The first access after each reset (a read of ``ID`` or a write
+       of ``IRQ_ENABLE``) must be presented in the first cycle with ``rst_n``
+       high and must complete correctly. Every register then reads its reset
+       value, nothing is fetched, and the command runs bit-exact once the
+       host sets up again
+   * - ``test_accept.py::test_in_traffic``, ``memory_order``
+     - The first command under three memory behaviours in one run, each
+       bit-exact: short latency without interleaving, latency up to 900
+       cycles with interleaved read data and 40 % ready stalls, and 300-cycle
+       reads with 10 % stalls. A monitor at the AXI4 port counts read bursts
+       that end before an older burst of another ID, interleaved read beats,
+       write responses out of order and the read IDs open at once, and the
+       second behaviour must show each of them
 
 Unit benches
 ------------

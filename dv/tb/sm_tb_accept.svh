@@ -278,9 +278,10 @@ task expect_reset_state(string what);
 endtask
 
 // A reset while the ring is halted (+stop=halted) or fatal (+stop=fatal),
-// with a second command queued behind the stop. After the reset every
-// register reads its reset value and nothing is fetched. The host then sets
-// the engine up again, and the case's first command runs bit-exact from ring
+// with a second command queued behind the stop. The first access after the
+// reset is presented in the first cycle with rst_n high, every register
+// reads its reset value and nothing is fetched. The host then sets the
+// engine up again, and the case's first command runs bit-exact from ring
 // entry 0.
 task test_reset_while_stopped();
   reg_step_t steps[$];
@@ -343,10 +344,8 @@ task test_reset_while_stopped();
   repeat ($urandom_range(300, 1)) @(posedge clk);
 
   // reset with the engine stopped
-  apply_reset($urandom_range(20, 1));
+  reset_and_first_access({"reset while ", stop});
   u_mem.err_wr_enable = 1'b0;
-  if (u_mem.outstanding() != 0) fail({"memory kept bursts over reset: ", u_mem.outstanding_text()});
-  expect_reset_state({"reset while ", stop});
   u_mem.clear_counters();
   expect_no_fetch(2000, 0, {"after a reset while ", stop});
 
@@ -1278,5 +1277,265 @@ task test_stop_same_cycle();
   $display("[%0t] TB stop_same_cycle: %0d writes in the cycle of the stop", $time, coincident);
   if (coincident < 2) fail("stop_same_cycle: a write never took effect in the cycle of the stop");
   resume();
+  finish_case();
+endtask
+
+// first cycle out of reset, as the block samples it
+bit probe_done;
+bit probe_read;
+bit probe_write;
+bit probe_taken;
+
+// Waits for the next reset and records what the register port carries at
+// the first edge that samples rst_n high. A fork of it must start before
+// apply_reset.
+task reset_probe();
+  probe_done = 1'b0;
+  while (rst_n !== 1'b0) @(posedge clk);
+  while (rst_n !== 1'b1) @(posedge clk);
+  probe_read = s_axil_arvalid;
+  probe_write = s_axil_awvalid || s_axil_wvalid;
+  probe_taken = (s_axil_arvalid && s_axil_arready) || (s_axil_awvalid && s_axil_awready) ||
+      (s_axil_wvalid && s_axil_wready);
+  probe_done = 1'b1;
+endtask
+
+// A reset whose first register access, a read of ID or a write of
+// IRQ_ENABLE, must be presented in the first cycle with rst_n high and
+// must complete correctly. The map then reads its reset values. A write
+// counts as presented when its address or its data is, because the master
+// may offer the two a few cycles apart.
+task reset_and_first_access(string what);
+  reg_step_t steps[$];
+  bit write_first;
+  string access;
+  string taken;
+  write_first = $urandom_range(1) == 1;
+  fork
+    reset_probe();
+  join_none
+  // two edges at least, so that a read cut by the reset has ended
+  apply_reset($urandom_range(20, 2));
+  if (write_first) steps.push_back(step_write(REG_IRQ_ENABLE, 32'h5));
+  else steps.push_back(step_expect(REG_ID, ID_VALUE));
+  reg_script(steps, {what, ": first access after reset"});
+  if (!probe_done) fail({what, ": reset probe saw no release of rst_n"});
+  if (write_first) access = "write";
+  else access = "read";
+  if (probe_taken) taken = "taken";
+  else taken = "not taken";
+  if (write_first ? !probe_write : !probe_read)
+    fail({what, ": the first ", access, " after reset was not presented in the first cycle"});
+  $display("[%0t] TB %s: %s presented in the first cycle out of reset, %s in that cycle", $time,
+           what, access, taken);
+  if (write_first) begin
+    steps.push_back(step_expect(REG_IRQ_ENABLE, 32'h5));
+    steps.push_back(step_write(REG_IRQ_ENABLE, 32'h0));
+    reg_script(steps, {what, ": IRQ_ENABLE written in the first cycle out of reset"});
+    shadow.delete();
+  end
+  expect_reset_state(what);
+endtask
+
+// Runs the first command of the case at the next ring entry and checks it
+// bit-exact.
+task run_first_command(desc_t desc, set_t set, ref check_word_t expected[$], input string what);
+  desc_t copy;
+  copy = desc;
+  copy.tag = desc.tag ^ (32'(records_seen + 1) << 16);
+  write_desc(cmd_tail, copy);
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+  u_mem.clear_counters();
+  expected_tags.push_back(copy.tag);
+  submit((cmd_tail + 1) & (cmd_size - 1));
+  wait_records(records_seen + 1, timeout_cycles);
+  expect_record((cpl_seen - 1) & (cpl_size - 1), copy.tag, RECORD_DONE, 32'h0, 64'h0, what);
+  compare_words(expected, what);
+endtask
+
+// Resets while the case's first command runs, at points drawn over all of
+// its traffic (+resets=N, three by default). A clean run first counts the
+// command's bursts. Each reset lands after a random number of them, short of
+// the last two, with no record written yet, while a register read is in
+// flight. The first access after the reset must be presented in the first
+// cycle with rst_n high, the map must read its reset values, nothing may be
+// fetched, and the command must run bit-exact once the host sets up again.
+task test_reset_running();
+  desc_t desc;
+  set_t set;
+  check_word_t expected[$];
+  int unsigned resets;
+  int unsigned bursts;
+  need_case();
+  if (!$value$plusargs("resets=%d", resets)) resets = 3;
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  run_first_command(desc, set, expected, "reset_running clean run");
+  bursts = u_mem.ar_count + u_mem.aw_count;
+  if (bursts < 8) fail($sformatf("reset_running: only %0d bursts in the clean run", bursts));
+
+  for (int unsigned r = 0; r < resets; r++) begin
+    desc_t copy;
+    int unsigned target;
+    longint unsigned start;
+    string traffic;
+    copy = desc;
+    copy.tag = desc.tag ^ 32'h00FF_0000;
+    write_desc(cmd_tail, copy);
+    u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+    u_mem.clear_counters();
+    submit((cmd_tail + 1) & (cmd_size - 1));
+
+    // the reset point
+    target = $urandom_range(bursts - 2, 2);
+    start  = cycle;
+    while (u_mem.ar_count + u_mem.aw_count < target) begin
+      @(posedge clk);
+      if (u_mem.aw_cpl_count != 0) fail("reset_running: record written before the reset point");
+      if (cycle - start > timeout_cycles) fail("reset_running: the command stopped moving");
+    end
+    if (u_mem.aw_cpl_count != 0) fail("reset_running: record written before the reset point");
+    traffic = u_mem.outstanding_text();
+    $display("[%0t] TB reset_running %0d: reset after %0d of %0d bursts, with %s", $time, r,
+             target, bursts, traffic);
+    fork
+      begin
+        logic [31:0] data;
+        logic [ 1:0] resp;
+        u_axil.read(16'(REG_STATUS), data, resp);
+      end
+    join_none
+    @(posedge clk);
+    reset_and_first_access($sformatf("reset_running %0d", r));
+    u_mem.clear_counters();
+    expect_no_fetch(2000, 0, "after a reset in mid-command");
+    program_case();
+  end
+
+  run_first_command(desc, set, expected, "reset_running after the last reset");
+  finish_case();
+endtask
+
+// AXI4 port order seen by the monitor below
+bit order_watch;
+int unsigned reads_out_of_order;
+int unsigned beats_interleaved;
+int unsigned responses_out_of_order;
+int unsigned read_ids_open_max;
+
+// Counts read bursts that end while an older read burst of another ID is
+// still open, read beats that arrive between two beats of another burst,
+// write responses that overtake an older write, and the most read IDs open
+// at once. IDs are kept in issue order, so the oldest open burst of an ID
+// is the one that its next beat or response belongs to.
+task watch_port_order();
+  int unsigned read_ids[$];
+  int unsigned read_seqs[$];
+  int unsigned write_ids[$];
+  bit open_ids[int unsigned];
+  int unsigned seq;
+  int last_seq;
+  bit last_open;
+  seq = 0;
+  last_seq = -1;
+  last_open = 1'b0;
+  reads_out_of_order = 0;
+  beats_interleaved = 0;
+  responses_out_of_order = 0;
+  read_ids_open_max = 0;
+  while (order_watch) begin
+    @(posedge clk);
+    if (m_axi_rvalid && m_axi_rready) begin
+      int index;
+      index = -1;
+      foreach (read_ids[i])
+      if (index < 0 && read_ids[i] == int'(m_axi_rid)) index = i;
+      if (index >= 0) begin
+        if (last_open && last_seq != int'(read_seqs[index])) beats_interleaved++;
+        last_seq  = read_seqs[index];
+        last_open = !m_axi_rlast;
+        if (m_axi_rlast) begin
+          if (index != 0) reads_out_of_order++;
+          read_ids.delete(index);
+          read_seqs.delete(index);
+        end
+      end
+    end
+    if (m_axi_arvalid && m_axi_arready) begin
+      read_ids.push_back(int'(m_axi_arid));
+      read_seqs.push_back(seq++);
+      open_ids.delete();
+      foreach (read_ids[i]) open_ids[read_ids[i]] = 1'b1;
+      if (open_ids.num() > read_ids_open_max) read_ids_open_max = open_ids.num();
+    end
+    if (m_axi_bvalid && m_axi_bready) begin
+      int index;
+      index = -1;
+      foreach (write_ids[i])
+      if (index < 0 && write_ids[i] == int'(m_axi_bid)) index = i;
+      if (index > 0) responses_out_of_order++;
+      if (index >= 0) write_ids.delete(index);
+    end
+    if (m_axi_awvalid && m_axi_awready) write_ids.push_back(int'(m_axi_awid));
+  end
+endtask
+
+// The case's first command under three memory behaviours in one run, each
+// bit-exact against the model: short latency without interleaving, long
+// random latency with interleaved read data and heavy ready stalls, and
+// 300-cycle reads with 10 % stalls. The second must show read bursts
+// completed out of issue order, interleaved read beats, write responses out
+// of order and more than one read ID open, so that the independence of the
+// result from completion order is exercised and not assumed.
+task test_memory_order();
+  desc_t desc;
+  set_t set;
+  check_word_t expected[$];
+  string name;
+  need_case();
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  for (int profile = 0; profile < 3; profile++) begin
+    u_mem.blat_min = 1;
+    if (profile == 0) begin
+      name = "short latency in order";
+      u_mem.lat_min = 1;
+      u_mem.lat_max = 4;
+      u_mem.stall_pct = 0;
+      u_mem.blat_max = 2;
+      u_mem.interleave = 1'b0;
+    end else if (profile == 1) begin
+      name = "long latency reordered";
+      u_mem.lat_min = 1;
+      u_mem.lat_max = 900;
+      u_mem.stall_pct = 40;
+      u_mem.blat_max = 600;
+      u_mem.interleave = 1'b1;
+    end else begin
+      name = "300-cycle reads";
+      u_mem.lat_min = 300;
+      u_mem.lat_max = 300;
+      u_mem.stall_pct = 10;
+      u_mem.blat_max = 64;
+      u_mem.interleave = 1'b1;
+    end
+    order_watch = 1'b1;
+    fork
+      watch_port_order();
+    join_none
+    run_first_command(desc, set, expected, name);
+    order_watch = 1'b0;
+    @(posedge clk);
+    $display("[%0t] TB memory_order, %s: %0d reads out of order, %0d beats interleaved, %0d write responses out of order, up to %0d read IDs open",
+             $time, name, reads_out_of_order, beats_interleaved, responses_out_of_order,
+             read_ids_open_max);
+    if (profile == 1 && (reads_out_of_order == 0 || beats_interleaved == 0 ||
+                         responses_out_of_order == 0 || read_ids_open_max < 2))
+      fail("memory_order: the reordering memory did not reorder, so completion order was not exercised");
+  end
   finish_case();
 endtask

@@ -1195,5 +1195,7 @@ task run_test(string name);
   else if (name == "error_rules") test_error_rules();
   else if (name == "fatal_rules") test_fatal_rules();
   else if (name == "stop_same_cycle") test_stop_same_cycle();
+  else if (name == "reset_running") test_reset_running();
+  else if (name == "memory_order") test_memory_order();
   else fail({"unknown test ", name});
 endtask

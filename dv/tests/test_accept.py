@@ -242,3 +242,28 @@ def test_key_fetch_middle(ident, build, seed, shape, percent, bench, sim_timeout
     assert 4 * failing >= clean and 4 * failing <= 3 * clean, \
         f"key read {failing} of {clean} is not in the middle of the fetch, see {log}"
 
+
+# Resets at points drawn over a whole command, and one command under three memory
+# behaviours with the port order counted: id, test, model case, build, extra plusargs
+TRAFFIC_RUNS = [
+    ("reset_running", "reset_running", "mulrelin_l1", "default", ["+resets=4"]),
+    ("reset_running_mid", "reset_running", "mulrelin_l4_d3", "mid", ["+resets=3"]),
+    ("reset_running_small", "reset_running", "mulrelin_l1", "small", ["+resets=3"]),
+    ("memory_order", "memory_order", "mulrelin_l1", "default", []),
+    ("memory_order_mid", "memory_order", "mulrelin_l4_d3", "mid", []),
+    ("memory_order_small", "memory_order", "mulrelin_l1", "small", []),
+]
+
+
+@pytest.mark.parametrize("ident,test,name,build,extra", TRAFFIC_RUNS,
+                         ids=[run[0] for run in TRAFFIC_RUNS])
+def test_in_traffic(ident, test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
+    """Resets in mid-command with an access in the first cycle after, and memory order."""
+    limits = BUILDS[build]
+    for spec in case_spec(name)["sets"]:
+        assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
+    binary = bench(build)
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / f"tb_{build}" / f"accept_{ident}_s{tb_seed}.log"
+    run(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
+        sim_timeout)
