@@ -247,6 +247,12 @@ narrow builds.
        that end before an older burst of another ID, interleaved read beats,
        write responses out of order and the read IDs open at once, and the
        second behaviour must show each of them
+   * - ``test_residues.py::test_workspace_residues``
+     - After ``mulrelin_l1`` (highest primes, default and small builds) and
+       ``mulrelin_l4_d3`` (lowest primes, mid build) the bench dumps the
+       workspace, and every word of every limb must lie below the prime of
+       that limb, region by region as the interface lays them out. The
+       non-zero words of each region are printed, and a dump of zeros fails
 
 Unit benches
 ------------
