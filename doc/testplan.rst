@@ -253,6 +253,14 @@ narrow builds.
        workspace, and every word of every limb must lie below the prime of
        that limb, region by region as the interface lays them out. The
        non-zero words of each region are printed, and a dump of zeros fails
+   * - ``test_corners.py``
+     - Checks without simulation that ``prime_low`` and ``prime_high`` hold
+       the smallest and the largest allowed prime (found by trial division),
+       that the crafted a of each ``scale_edge`` command puts coefficients
+       within 2^-50 of one half and next to q/2, and that ``two_sets``
+       changes set, N, l and dnum between commands of one doorbell. Because
+       q is odd, a fraction of exactly one half cannot occur, and the nearest
+       one is 1/(2q), which ``scale_edge`` reaches
 
 Unit benches
 ------------
