@@ -44,6 +44,8 @@ task test_enable_clear();
   steps.push_back(step_write(REG_CTRL, 32'h0));
   reg_script(steps, "ENABLE cleared");
   wait_records(1, timeout_cycles);
+  if (u_mem.ar_cmd_count != 1)
+    fail($sformatf("enable_clear: %0d descriptor fetches with ENABLE clear", u_mem.ar_cmd_count));
   compare_words(expected, "output of the command running when ENABLE was cleared");
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE, 32'hF));
   steps.push_back(step_expect(REG_CMD_HEAD, 32'h1));
@@ -276,9 +278,10 @@ task expect_reset_state(string what);
 endtask
 
 // A reset while the ring is halted (+stop=halted) or fatal (+stop=fatal),
-// with a second command queued behind the stop. After the reset every
-// register reads its reset value and nothing is fetched. The host then sets
-// the engine up again, and the case's first command runs bit-exact from ring
+// with a second command queued behind the stop. The first access after the
+// reset is presented in the first cycle with rst_n high, every register
+// reads its reset value and nothing is fetched. The host then sets the
+// engine up again, and the case's first command runs bit-exact from ring
 // entry 0.
 task test_reset_while_stopped();
   reg_step_t steps[$];
@@ -341,10 +344,8 @@ task test_reset_while_stopped();
   repeat ($urandom_range(300, 1)) @(posedge clk);
 
   // reset with the engine stopped
-  apply_reset($urandom_range(20, 1));
+  reset_and_first_access({"reset while ", stop});
   u_mem.err_wr_enable = 1'b0;
-  if (u_mem.outstanding() != 0) fail({"memory kept bursts over reset: ", u_mem.outstanding_text()});
-  expect_reset_state({"reset while ", stop});
   u_mem.clear_counters();
   expect_no_fetch(2000, 0, {"after a reset while ", stop});
 
@@ -869,6 +870,30 @@ task error_window(string target, desc_t desc, set_t set, output window_t window)
   end
 endtask
 
+// burst counts of one window
+bit window_watch;
+bit window_writes;
+window_t window_counted;
+int unsigned window_bursts;
+
+// Counts the read (or write) bursts that the block issues into
+// window_counted while window_watch is set.
+task count_window_bursts();
+  while (window_watch) begin
+    @(posedge clk);
+    if (!window_writes && m_axi_arvalid && m_axi_arready &&
+        overlaps(longint'(m_axi_araddr), 1, window_counted))
+      window_bursts++;
+    if (window_writes && m_axi_awvalid && m_axi_awready &&
+        overlaps(longint'(m_axi_awaddr), 1, window_counted))
+      window_bursts++;
+  end
+endtask
+
+function longint unsigned full_burst_bytes();
+  return 64'd16 * (AXI_DATA_W / 8);
+endfunction
+
 // CTRL with ENABLE and, at random, RESUME and FATAL_CLEAR
 function bit [31:0] ctrl_noise();
   return CTRL_ENABLE | ($urandom_range(1) ? CTRL_RESUME : 0) |
@@ -879,10 +904,14 @@ endfunction
 // ws, +write for writes), with a copy queued behind it. RESUME and
 // FATAL_CLEAR are written at random times while it runs, also while its
 // AXI_ERROR record waits for its write response, and must be ignored, so the
-// ring still halts. While halted, writes to ERR_INFO and ERR_ADDR and a
-// FATAL_CLEAR change nothing. The error registers keep the error through
-// RESUME and are cleared by the next descriptor fetch, and the copy runs
-// bit-exact.
+// ring still halts, and no output write may follow the error. While halted,
+// writes to ERR_INFO and ERR_ADDR and a FATAL_CLEAR change nothing. The error
+// registers keep the error through RESUME and are cleared by the next
+// descriptor fetch, and the copy runs bit-exact.
+// With +key_percent=P the key read that fails is the one after P % of the
+// key's full bursts, so that the error can land in the middle of the key
+// fetch instead of in its first limb. The log line gives the failing burst's
+// place and the bursts that the clean copy reads in the same window.
 task test_error_rules();
   reg_step_t steps[$];
   desc_t desc;
@@ -897,6 +926,9 @@ task test_error_rules();
   longint unsigned err_addr;
   longint unsigned start;
   int unsigned noise;
+  int unsigned key_percent;
+  int unsigned failed_bursts;
+  string channel;
   need_case();
   if (!$value$plusargs("target=%s", target)) target = "key";
   write = $test$plusargs("write") != 0;
@@ -905,6 +937,21 @@ task test_error_rules();
   first_command(desc, set);
   expected_output(desc, set, expected);
   error_window(target, desc, set, window);
+  if ($value$plusargs("key_percent=%d", key_percent)) begin
+    if (target != "key" || write) fail("error_rules: +key_percent needs +target=key and reads");
+    u_mem.err_after = int'((window.hi - window.lo) / full_burst_bytes() * key_percent / 100);
+    if (u_mem.err_after == 0) u_mem.err_after = 1;
+  end
+  window_counted = window;
+  window_writes = write;
+  window_bursts = 0;
+  window_watch = 1'b1;
+  fork
+    count_window_bursts();
+  join_none
+  u_mem.watch_enable = 1'b1;
+  u_mem.watch_window.lo = desc.addr_out;
+  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
   if (write) begin
     u_mem.err_wr_enable  = 1'b1;
     u_mem.err_wr_window  = window;
@@ -953,6 +1000,8 @@ task test_error_rules();
   expect_record(0, desc.tag, RECORD_AXI_ERROR, info, err_addr, "error_rules record");
   u_mem.err_rd_enable = 1'b0;
   u_mem.err_wr_enable = 1'b0;
+  u_mem.watch_enable = 1'b0;
+  failed_bursts = window_bursts;
   push_err_regs(steps, info, err_addr);
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));
   reg_script(steps, "halted although RESUME was written while the command ran");
@@ -980,16 +1029,31 @@ task test_error_rules();
   reg_script(steps, "RESUME with ENABLE clear");
   halt_seen = 1'b0;
   expect_no_fetch(2000, 1, "RESUME with ENABLE clear");
+  window_bursts = 0;
   steps.push_back(step_write(REG_CTRL, CTRL_ENABLE));
   reg_script(steps, "ENABLE");
   wait_fetches(1, "error_rules after RESUME");
   push_err_regs(steps, 32'h0, 64'h0);
   reg_script(steps, "error registers once the next fetch started");
   wait_records(2, timeout_cycles);
+  window_watch = 1'b0;
   expect_record(1, second.tag, RECORD_DONE, 32'h0, 64'h0, "command after RESUME");
   compare_words(expected, "output after the error rules");
   push_err_regs(steps, 32'h0, 64'h0);
   reg_script(steps, "error registers after a clean command");
+  if (write) channel = "write";
+  else channel = "read";
+  $display("[%0t] TB error_rules: error on %s burst %0d of the %s window at 0x%010h, %0d bursts there before the abort, %0d in the clean copy",
+           $time, channel, u_mem.err_after, target, err_addr, failed_bursts, window_bursts);
+  if (target == "key") begin
+    longint unsigned limb;
+    int unsigned per_digit;
+    limb = (err_addr - window.lo) / limb_bytes(set);
+    per_digit = set.l + set.alpha;
+    $display("[%0t] TB error_rules: failing key limb %0d, digit %0d of %0d, polynomial %0d, limb %0d of %0d",
+             $time, limb, limb / (2 * per_digit), set.dnum, (limb / per_digit) % 2,
+             limb % per_digit, per_digit);
+  end
   finish_case();
 endtask
 
@@ -1008,6 +1072,7 @@ task test_fatal_rules();
   bit [31:0] status;
   longint unsigned start;
   int unsigned attempts;
+  int unsigned failures;
   need_case();
   reg_override[REG_CMD_LOG2SIZE] = 2;
   program_case();
@@ -1046,13 +1111,17 @@ task test_fatal_rules();
 
   // FATAL_CLEAR with the fault still there
   attempts = u_mem.aw_cpl_count;
+  failures = u_mem.error_events.size();
   steps.push_back(step_write(REG_CTRL, CTRL_ENABLE | CTRL_FATAL_CLEAR));
   reg_script(steps, "FATAL_CLEAR with the fault left");
   start = cycle;
-  while (u_mem.aw_cpl_count == attempts || u_mem.b_cpl_count + u_mem.error_events.size() == 0) begin
+  while (u_mem.aw_cpl_count == attempts || u_mem.error_events.size() == failures) begin
     @(posedge clk);
-    if (cycle - start > 100000) fail("fatal_rules: FATAL_CLEAR wrote no record");
+    if (cycle - start > 100000) fail("fatal_rules: FATAL_CLEAR got no failed record write");
   end
+  if (!u_mem.error_events[failures].write || u_mem.error_events[failures].addr != cpl_base)
+    fail($sformatf("fatal_rules: second error at 0x%010h is not the record write",
+                   u_mem.error_events[failures].addr));
   repeat (2000) @(posedge clk);
   push_err_regs(steps, info, cpl_base);
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_FATAL, 32'hF));
@@ -1240,5 +1309,265 @@ task test_stop_same_cycle();
   $display("[%0t] TB stop_same_cycle: %0d writes in the cycle of the stop", $time, coincident);
   if (coincident < 2) fail("stop_same_cycle: a write never took effect in the cycle of the stop");
   resume();
+  finish_case();
+endtask
+
+// first cycle out of reset, as the block samples it
+bit probe_done;
+bit probe_read;
+bit probe_write;
+bit probe_taken;
+
+// Waits for the next reset and records what the register port carries at
+// the first edge that samples rst_n high. A fork of it must start before
+// apply_reset.
+task reset_probe();
+  probe_done = 1'b0;
+  while (rst_n !== 1'b0) @(posedge clk);
+  while (rst_n !== 1'b1) @(posedge clk);
+  probe_read = s_axil_arvalid;
+  probe_write = s_axil_awvalid || s_axil_wvalid;
+  probe_taken = (s_axil_arvalid && s_axil_arready) || (s_axil_awvalid && s_axil_awready) ||
+      (s_axil_wvalid && s_axil_wready);
+  probe_done = 1'b1;
+endtask
+
+// A reset whose first register access, a read of ID or a write of
+// IRQ_ENABLE, must be presented in the first cycle with rst_n high and
+// must complete correctly. The map then reads its reset values. A write
+// counts as presented when its address or its data is, because the master
+// may offer the two a few cycles apart.
+task reset_and_first_access(string what);
+  reg_step_t steps[$];
+  bit write_first;
+  string access;
+  string taken;
+  write_first = $urandom_range(1) == 1;
+  fork
+    reset_probe();
+  join_none
+  // two edges at least, so that a read cut by the reset has ended
+  apply_reset($urandom_range(20, 2));
+  if (write_first) steps.push_back(step_write(REG_IRQ_ENABLE, 32'h5));
+  else steps.push_back(step_expect(REG_ID, ID_VALUE));
+  reg_script(steps, {what, ": first access after reset"});
+  if (!probe_done) fail({what, ": reset probe saw no release of rst_n"});
+  if (write_first) access = "write";
+  else access = "read";
+  if (probe_taken) taken = "taken";
+  else taken = "not taken";
+  if (write_first ? !probe_write : !probe_read)
+    fail({what, ": the first ", access, " after reset was not presented in the first cycle"});
+  $display("[%0t] TB %s: %s presented in the first cycle out of reset, %s in that cycle", $time,
+           what, access, taken);
+  if (write_first) begin
+    steps.push_back(step_expect(REG_IRQ_ENABLE, 32'h5));
+    steps.push_back(step_write(REG_IRQ_ENABLE, 32'h0));
+    reg_script(steps, {what, ": IRQ_ENABLE written in the first cycle out of reset"});
+    shadow.delete();
+  end
+  expect_reset_state(what);
+endtask
+
+// Runs the first command of the case at the next ring entry and checks it
+// bit-exact.
+task run_first_command(desc_t desc, set_t set, ref check_word_t expected[$], input string what);
+  desc_t copy;
+  copy = desc;
+  copy.tag = desc.tag ^ (32'(records_seen + 1) << 16);
+  write_desc(cmd_tail, copy);
+  u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+  u_mem.clear_counters();
+  expected_tags.push_back(copy.tag);
+  submit((cmd_tail + 1) & (cmd_size - 1));
+  wait_records(records_seen + 1, timeout_cycles);
+  expect_record((cpl_seen - 1) & (cpl_size - 1), copy.tag, RECORD_DONE, 32'h0, 64'h0, what);
+  compare_words(expected, what);
+endtask
+
+// Resets while the case's first command runs, at points drawn over all of
+// its traffic (+resets=N, three by default). A clean run first counts the
+// command's bursts. Each reset lands after a random number of them, short of
+// the last two, with no record written yet, while a register read is in
+// flight. The first access after the reset must be presented in the first
+// cycle with rst_n high, the map must read its reset values, nothing may be
+// fetched, and the command must run bit-exact once the host sets up again.
+task test_reset_running();
+  desc_t desc;
+  set_t set;
+  check_word_t expected[$];
+  int unsigned resets;
+  int unsigned bursts;
+  need_case();
+  if (!$value$plusargs("resets=%d", resets)) resets = 3;
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  run_first_command(desc, set, expected, "reset_running clean run");
+  bursts = u_mem.ar_count + u_mem.aw_count;
+  if (bursts < 8) fail($sformatf("reset_running: only %0d bursts in the clean run", bursts));
+
+  for (int unsigned r = 0; r < resets; r++) begin
+    desc_t copy;
+    int unsigned target;
+    longint unsigned start;
+    string traffic;
+    copy = desc;
+    copy.tag = desc.tag ^ 32'h00FF_0000;
+    write_desc(cmd_tail, copy);
+    u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'hA5A5_A5A5);
+    u_mem.clear_counters();
+    submit((cmd_tail + 1) & (cmd_size - 1));
+
+    // the reset point
+    target = $urandom_range(bursts - 2, 2);
+    start  = cycle;
+    while (u_mem.ar_count + u_mem.aw_count < target) begin
+      @(posedge clk);
+      if (u_mem.aw_cpl_count != 0) fail("reset_running: record written before the reset point");
+      if (cycle - start > timeout_cycles) fail("reset_running: the command stopped moving");
+    end
+    if (u_mem.aw_cpl_count != 0) fail("reset_running: record written before the reset point");
+    traffic = u_mem.outstanding_text();
+    $display("[%0t] TB reset_running %0d: reset after %0d of %0d bursts, with %s", $time, r,
+             target, bursts, traffic);
+    fork
+      begin
+        logic [31:0] data;
+        logic [ 1:0] resp;
+        u_axil.read(16'(REG_STATUS), data, resp);
+      end
+    join_none
+    @(posedge clk);
+    reset_and_first_access($sformatf("reset_running %0d", r));
+    u_mem.clear_counters();
+    expect_no_fetch(2000, 0, "after a reset in mid-command");
+    program_case();
+  end
+
+  run_first_command(desc, set, expected, "reset_running after the last reset");
+  finish_case();
+endtask
+
+// AXI4 port order seen by the monitor below
+bit order_watch;
+int unsigned reads_out_of_order;
+int unsigned beats_interleaved;
+int unsigned responses_out_of_order;
+int unsigned read_ids_open_max;
+
+// Counts read bursts that end while an older read burst of another ID is
+// still open, read beats that arrive between two beats of another burst,
+// write responses that overtake an older write, and the most read IDs open
+// at once. IDs are kept in issue order, so the oldest open burst of an ID
+// is the one that its next beat or response belongs to.
+task watch_port_order();
+  int unsigned read_ids[$];
+  int unsigned read_seqs[$];
+  int unsigned write_ids[$];
+  bit open_ids[int unsigned];
+  int unsigned seq;
+  int last_seq;
+  bit last_open;
+  seq = 0;
+  last_seq = -1;
+  last_open = 1'b0;
+  reads_out_of_order = 0;
+  beats_interleaved = 0;
+  responses_out_of_order = 0;
+  read_ids_open_max = 0;
+  while (order_watch) begin
+    @(posedge clk);
+    if (m_axi_rvalid && m_axi_rready) begin
+      int index;
+      index = -1;
+      foreach (read_ids[i])
+      if (index < 0 && read_ids[i] == int'(m_axi_rid)) index = i;
+      if (index >= 0) begin
+        if (last_open && last_seq != int'(read_seqs[index])) beats_interleaved++;
+        last_seq  = read_seqs[index];
+        last_open = !m_axi_rlast;
+        if (m_axi_rlast) begin
+          if (index != 0) reads_out_of_order++;
+          read_ids.delete(index);
+          read_seqs.delete(index);
+        end
+      end
+    end
+    if (m_axi_arvalid && m_axi_arready) begin
+      read_ids.push_back(int'(m_axi_arid));
+      read_seqs.push_back(seq++);
+      open_ids.delete();
+      foreach (read_ids[i]) open_ids[read_ids[i]] = 1'b1;
+      if (open_ids.num() > read_ids_open_max) read_ids_open_max = open_ids.num();
+    end
+    if (m_axi_bvalid && m_axi_bready) begin
+      int index;
+      index = -1;
+      foreach (write_ids[i])
+      if (index < 0 && write_ids[i] == int'(m_axi_bid)) index = i;
+      if (index > 0) responses_out_of_order++;
+      if (index >= 0) write_ids.delete(index);
+    end
+    if (m_axi_awvalid && m_axi_awready) write_ids.push_back(int'(m_axi_awid));
+  end
+endtask
+
+// The case's first command under three memory behaviours in one run, each
+// bit-exact against the model: short latency without interleaving, long
+// random latency with interleaved read data and heavy ready stalls, and
+// 300-cycle reads with 10 % stalls. The second must show read bursts
+// completed out of issue order, interleaved read beats, write responses out
+// of order and more than one read ID open, so that the independence of the
+// result from completion order is exercised and not assumed.
+task test_memory_order();
+  desc_t desc;
+  set_t set;
+  check_word_t expected[$];
+  string name;
+  need_case();
+  reg_override[REG_CMD_LOG2SIZE] = 2;
+  program_case();
+  first_command(desc, set);
+  expected_output(desc, set, expected);
+  for (int profile = 0; profile < 3; profile++) begin
+    u_mem.blat_min = 1;
+    if (profile == 0) begin
+      name = "short latency in order";
+      u_mem.lat_min = 1;
+      u_mem.lat_max = 4;
+      u_mem.stall_pct = 0;
+      u_mem.blat_max = 2;
+      u_mem.interleave = 1'b0;
+    end else if (profile == 1) begin
+      name = "long latency reordered";
+      u_mem.lat_min = 1;
+      u_mem.lat_max = 900;
+      u_mem.stall_pct = 40;
+      u_mem.blat_max = 600;
+      u_mem.interleave = 1'b1;
+    end else begin
+      name = "300-cycle reads";
+      u_mem.lat_min = 300;
+      u_mem.lat_max = 300;
+      u_mem.stall_pct = 10;
+      u_mem.blat_max = 64;
+      u_mem.interleave = 1'b1;
+    end
+    order_watch = 1'b1;
+    fork
+      watch_port_order();
+    join_none
+    run_first_command(desc, set, expected, name);
+    order_watch = 1'b0;
+    @(posedge clk);
+    $display("[%0t] TB memory_order, %s: %0d reads out of order, %0d beats interleaved, %0d write responses out of order, up to %0d read IDs open",
+             $time, name, reads_out_of_order, beats_interleaved, responses_out_of_order,
+             read_ids_open_max);
+    if (profile == 1 && (reads_out_of_order == 0 || beats_interleaved == 0 ||
+                         responses_out_of_order == 0 || read_ids_open_max < 2))
+      fail("memory_order: the reordering memory did not reorder, so completion order was not exercised");
+  end
   finish_case();
 endtask

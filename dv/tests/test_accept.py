@@ -3,6 +3,7 @@
 import fcntl
 import json
 import random
+import re
 
 import pytest
 
@@ -209,3 +210,60 @@ def test_random_rule(ident, build, seed, shape, test, extra, bench, sim_timeout)
                 f"+err_resp={rng.choice([2, 3])}", f"+axil_unaligned_pct={rng.choice([10, 40])}"]
     plusargs += extra + memory_profile(seed) + seed_args(seed)
     run(binary, BUILD / f"tb_{build}" / f"accept_{ident}_s{seed}.log", plusargs, sim_timeout)
+
+
+# SLVERR on the key read that follows a given share of the key's full bursts, so that
+# the error lands in the middle of the key fetch: id, build, seed, shape, percent
+KEY_SHAPE = dict(ERROR_SHAPE, l=[4])
+KEY_MIDDLE_RUNS = [
+    ("key_middle_55", "default", 141, KEY_SHAPE, 55),
+    ("key_middle_70", "default", 142, dict(KEY_SHAPE, l=[6]), 70),
+    ("key_middle_mid", "mid", 242, dict(KEY_SHAPE, logn=[13]), 40),
+    ("key_middle_small", "small", 346, dict(KEY_SHAPE, l=[2]), 60),
+]
+KEY_LINE = re.compile(r"error on read burst (\d+) of the key window .*, (\d+) in the clean copy")
+
+
+@pytest.mark.parametrize("ident,build,seed,shape,percent",
+                         [pytest.param(*run, id=run[0]) for run in KEY_MIDDLE_RUNS])
+def test_key_fetch_middle(ident, build, seed, shape, percent, bench, sim_timeout):
+    """The failing key read comes between a quarter and three quarters of the key's bursts."""
+    binary = bench(build)
+    case_dir = random_case(build, seed, shape)
+    rng = random.Random(seed)
+    plusargs = ["+test=error_rules", f"+case={case_dir}", "+target=key",
+                f"+key_percent={percent}", f"+err_resp={rng.choice([2, 3])}"]
+    plusargs += memory_profile(seed) + seed_args(seed)
+    log = BUILD / f"tb_{build}" / f"accept_{ident}_s{seed}.log"
+    output = run(binary, log, plusargs, sim_timeout)
+    found = KEY_LINE.search(output)
+    assert found, f"no key burst count in {log}"
+    failing, clean = int(found.group(1)), int(found.group(2))
+    assert 4 * failing >= clean and 4 * failing <= 3 * clean, \
+        f"key read {failing} of {clean} is not in the middle of the fetch, see {log}"
+
+
+# Resets at points drawn over a whole command, and one command under three memory
+# behaviours with the port order counted: id, test, model case, build, extra plusargs
+TRAFFIC_RUNS = [
+    ("reset_running", "reset_running", "mulrelin_l1", "default", ["+resets=4"]),
+    ("reset_running_mid", "reset_running", "mulrelin_l4_d3", "mid", ["+resets=3"]),
+    ("reset_running_small", "reset_running", "mulrelin_l1", "small", ["+resets=3"]),
+    ("memory_order", "memory_order", "mulrelin_l1", "default", []),
+    ("memory_order_mid", "memory_order", "mulrelin_l4_d3", "mid", []),
+    ("memory_order_small", "memory_order", "mulrelin_l1", "small", []),
+]
+
+
+@pytest.mark.parametrize("ident,test,name,build,extra", TRAFFIC_RUNS,
+                         ids=[run[0] for run in TRAFFIC_RUNS])
+def test_in_traffic(ident, test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
+    """Resets in mid-command with an access in the first cycle after, and memory order."""
+    limits = BUILDS[build]
+    for spec in case_spec(name)["sets"]:
+        assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
+    binary = bench(build)
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / f"tb_{build}" / f"accept_{ident}_s{tb_seed}.log"
+    run(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
+        sim_timeout)
