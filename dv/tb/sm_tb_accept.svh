@@ -1317,6 +1317,7 @@ bit probe_done;
 bit probe_read;
 bit probe_write;
 bit probe_taken;
+bit probe_response;
 
 // Waits for the next reset and records what the register port carries at
 // the first edge that samples rst_n high. A fork of it must start before
@@ -1329,6 +1330,7 @@ task reset_probe();
   probe_write = s_axil_awvalid || s_axil_wvalid;
   probe_taken = (s_axil_arvalid && s_axil_arready) || (s_axil_awvalid && s_axil_awready) ||
       (s_axil_wvalid && s_axil_wready);
+  probe_response = s_axil_rvalid || s_axil_bvalid;
   probe_done = 1'b1;
 endtask
 
@@ -1336,13 +1338,17 @@ endtask
 // IRQ_ENABLE, must be presented in the first cycle with rst_n high and
 // must complete correctly. The map then reads its reset values. A write
 // counts as presented when its address or its data is, because the master
-// may offer the two a few cycles apart.
-task reset_and_first_access(string what);
+// may offer the two a few cycles apart. The access is drawn at random
+// unless kind names it ("read" or "write").
+task reset_and_first_access(string what, string kind = "");
   reg_step_t steps[$];
   bit write_first;
   string access;
   string taken;
   write_first = $urandom_range(1) == 1;
+  if (kind == "read") write_first = 1'b0;
+  else if (kind == "write") write_first = 1'b1;
+  else if (kind != "") fail({what, ": unknown first access ", kind});
   fork
     reset_probe();
   join_none
@@ -1358,6 +1364,7 @@ task reset_and_first_access(string what);
   else taken = "not taken";
   if (write_first ? !probe_write : !probe_read)
     fail({what, ": the first ", access, " after reset was not presented in the first cycle"});
+  if (probe_response) fail({what, ": a register response was valid in the first cycle out of reset"});
   $display("[%0t] TB %s: %s presented in the first cycle out of reset, %s in that cycle", $time,
            what, access, taken);
   if (write_first) begin

@@ -161,17 +161,8 @@ task test_axil_first_cycle_after_reset();
   int unsigned zero_regs[$];
 
   // a read, then a write, in the first cycle out of reset
-  for (int pass = 0; pass < 2; pass++) begin
-    rst_n <= 1'b0;
-    repeat (8) @(posedge clk);
-    rst_n <= 1'b1;
-    host_reset_state();
-    if (pass == 0) steps.push_back(step_expect(REG_ID, ID_VALUE));
-    else steps.push_back(step_write(REG_IRQ_ENABLE, 32'h5));
-    reg_script(steps, "first cycle out of reset");
-  end
-  steps.push_back(step_expect(REG_IRQ_ENABLE, 32'h5));
-  reg_script(steps, "IRQ_ENABLE written in the first cycle out of reset");
+  reset_and_first_access("axil_first_cycle_after_reset read", "read");
+  reset_and_first_access("axil_first_cycle_after_reset write", "write");
 
   // reset values
   apply_reset(4);
@@ -560,9 +551,15 @@ task test_err_record_fatal();
   finish_case();
 endtask
 
+// Resets while the first command runs, with bursts open at the memory port
+// and a register read in flight, then the case from the start.
+
+// how the register read left in flight ended
+bit         inflight_done;
+bit         inflight_aborted;
+logic [1:0] inflight_resp;
+
 task test_reset_mid_traffic();
-  reg_step_t steps[$];
-  int unsigned reset_regs[$];
   int unsigned resets;
   string tokens[$];
   longint unsigned first_tail;
@@ -577,52 +574,63 @@ task test_reset_mid_traffic();
     end
   end
   if (first_tail == 0) fail("case has no submit step");
-  reset_regs = '{
-      REG_STATUS,
-      REG_CTRL,
-      REG_IRQ_STATUS,
-      REG_CMD_HEAD,
-      REG_CMD_TAIL,
-      REG_CPL_TAIL,
-      REG_CPL_HEAD,
-      REG_ERR_INFO,
-      REG_CMD_BASE_LO,
-      REG_CPL_BASE_LO
-  };
 
   for (int unsigned r = 0; r < resets; r++) begin
     int unsigned target;
     longint unsigned start;
+    string what;
+    what = $sformatf("reset_mid_traffic %0d", r);
     program_case();
     u_mem.clear_counters();
     submit(int'(first_tail));
     target = $urandom_range(400, 8);
     start  = cycle;
-    while (u_mem.ar_count + u_mem.aw_count < target && u_mem.aw_cpl_count == 0) begin
+    while (u_mem.ar_count + u_mem.aw_count < target) begin
       @(posedge clk);
-      if (cycle - start > timeout_cycles) fail("reset_mid_traffic: no memory traffic");
+      if (u_mem.aw_cpl_count != 0) fail({what, ": record written before the reset point"});
+      if (cycle - start > timeout_cycles) fail({what, ": no memory traffic"});
     end
     repeat ($urandom_range(40, 0)) @(posedge clk);
-    $display("[%0t] TB reset with %s", $time, u_mem.outstanding_text());
+    reg_expect(REG_STATUS, STATUS_ACTIVE | STATUS_RUNNING, 32'hF, {what, ": before reset"});
+
+    // At most two bursts close per edge, so five open here leave some open
+    // at the edge before reset, which the port count below must show.
+    start = cycle;
+    while (port_reads_open + port_writes_open < 5) begin
+      @(posedge clk);
+      if (u_mem.aw_cpl_count != 0) fail({what, ": record written before the reset point"});
+      if (cycle - start > timeout_cycles) fail({what, ": never five bursts open at the port"});
+    end
 
     // a register read is in flight too
+    inflight_done = 1'b0;
     fork
       begin
         logic [31:0] data;
         logic [ 1:0] resp;
         u_axil.read(16'(REG_STATUS), data, resp);
+        inflight_aborted = u_axil.aborted;
+        inflight_resp = resp;
+        inflight_done = 1'b1;
       end
     join_none
     @(posedge clk);
-    apply_reset($urandom_range(20, 2));
-    if (u_mem.outstanding() != 0)
-      fail({"memory kept bursts over reset: ", u_mem.outstanding_text()});
-    if (irq !== 1'b0) fail("irq high after reset");
-    foreach (reset_regs[i]) steps.push_back(step_expect(reset_regs[i], 32'h0));
-    reg_script(steps, "after reset in traffic");
+    reset_and_first_access(what);
+    $display("[%0t] TB %s: %0d reads and %0d writes open at the port before reset", $time, what,
+             port_reads_at_reset, port_writes_at_reset);
+    if (port_reads_at_reset + port_writes_at_reset == 0)
+      fail({what, ": no burst open at the port in the cycle before reset"});
+    if (u_mem.aw_cpl_count != 0) fail({what, ": record written before the reset"});
+    // transfers in flight are dropped, so the read gets no response
+    if (!inflight_done) fail({what, ": the register read in flight did not end"});
+    if (!inflight_aborted)
+      fail($sformatf(
+           "%s: the register read in flight got response %0d instead of being dropped",
+           what,
+           inflight_resp
+           ));
     u_mem.clear_counters();
-    repeat (500) @(posedge clk);
-    if (u_mem.ar_count != 0 || u_mem.aw_count != 0) fail("memory traffic after reset");
+    expect_no_fetch(500, 0, {what, ": after reset"});
     u_mem.load(cs.path("mem.hex"));
   end
 

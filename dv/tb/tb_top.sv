@@ -212,6 +212,32 @@ module tb_top
       .s_axi_rready(m_axi_rready)
   );
 
+  // Bursts open at the memory port, counted from its handshakes alone, and
+  // their number at the last edge before each reset.
+  int unsigned port_reads_open;
+  int unsigned port_writes_open;
+  int unsigned port_reads_at_reset;
+  int unsigned port_writes_at_reset;
+  bit          port_in_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!port_in_reset) begin
+        port_reads_at_reset  <= port_reads_open;
+        port_writes_at_reset <= port_writes_open;
+      end
+      port_reads_open  <= 0;
+      port_writes_open <= 0;
+      port_in_reset    <= 1'b1;
+    end else begin
+      port_reads_open <= port_reads_open + 32'(m_axi_arvalid && m_axi_arready) -
+          32'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      port_writes_open <= port_writes_open + 32'(m_axi_awvalid && m_axi_awready) -
+          32'(m_axi_bvalid && m_axi_bready);
+      port_in_reset <= 1'b0;
+    end
+  end
+
   bit failed;
 
   // The first failure ends the run at once.
@@ -585,6 +611,7 @@ module tb_top
       check_word_t first;
       bit [31:0] first_got;
       mismatches = 0;
+      if (words.size() == 0) fail($sformatf("%s: no expected words to compare", what));
       foreach (words[i]) begin
         bit [31:0] got;
         if (!u_mem.word_in_range(words[i].word))
