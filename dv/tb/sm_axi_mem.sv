@@ -56,6 +56,8 @@ module sm_axi_mem
     int unsigned     beat;
     longint unsigned ready_cycle;
     logic [1:0]      resp;
+    // beat that carries the error response, zero for writes
+    int unsigned     err_at;
     longint unsigned valid_cycle;
     bit              record;
   } burst_t;
@@ -69,6 +71,7 @@ module sm_axi_mem
   typedef struct {
     bit              write;
     longint unsigned addr;
+    int unsigned     beat;
     longint unsigned cycle;
   } error_event_t;
 
@@ -93,6 +96,8 @@ module sm_axi_mem
   int unsigned            blat_max;
   int unsigned            stall_pct;
   bit                     interleave;
+  // every burst, read or write, is answered in the order of its address
+  bit                     in_order;
 
   // error injection
   bit                     err_rd_enable;
@@ -103,6 +108,9 @@ module sm_axi_mem
   int unsigned            err_after;
   int unsigned            err_rd_matches;
   int unsigned            err_wr_matches;
+  // A read error goes on this beat only, or on the last beat of a shorter
+  // burst. A negative value puts it on every beat.
+  int                     err_beat;
   logic            [ 1:0] err_wr_resp;
   // Error bursts wait while err_hold is set. With err_pair set, the first
   // read beat and the first write response with an error go out together.
@@ -124,7 +132,6 @@ module sm_axi_mem
   // output region that must see no new write address once an error went out
   bit                     watch_enable;
   window_t                watch_window;
-  int unsigned            watch_grace;
 
   // traffic counters, cleared by the bench between phases
   int unsigned            ar_count;
@@ -181,6 +188,7 @@ module sm_axi_mem
     if (blat_max < blat_min) blat_max = blat_min;
     if (stall_pct > 95) stall_pct = 95;
     interleave = $test$plusargs("no_interleave") == 0;
+    in_order = $test$plusargs("in_order") != 0;
 
     err_rd_enable = 1'b0;
     err_wr_enable = 1'b0;
@@ -204,6 +212,7 @@ module sm_axi_mem
     err_pair = 1'b0;
     if (!$value$plusargs("err_after=%d", err_after)) err_after = 1;
     if (err_after == 0) err_after = 1;
+    if (!$value$plusargs("err_beat=%d", err_beat)) err_beat = -1;
 
     bdelay_enable = 1'b0;
     if ($value$plusargs("bdelay_lo=%h", value)) begin
@@ -215,7 +224,6 @@ module sm_axi_mem
     if (!$value$plusargs("bdelay_cycles=%d", bdelay_cycles)) bdelay_cycles = 4000;
 
     watch_enable = 1'b0;
-    if (!$value$plusargs("err_grace=%d", watch_grace)) watch_grace = 4;
     cmd_ring_enable = 1'b0;
     cpl_ring_enable = 1'b0;
     verbose = $test$plusargs("mem_verbose") != 0;
@@ -448,10 +456,12 @@ module sm_axi_mem
         report({burst_text("read", burst), ": descriptor fetch with ", outstanding_text()});
     end
     burst.resp = RESP_OKAY;
+    burst.err_at = 0;
     if (err_rd_enable && burst_overlaps(burst, err_rd_window)) begin
       err_rd_matches++;
       if (err_rd_matches >= err_after) burst.resp = err_resp;
     end
+    if (err_beat > 0) burst.err_at = err_beat > burst.len ? burst.len : err_beat;
     latency = $urandom_range(lat_max, lat_min);
     burst.ready_cycle = cycle + latency;
     ar_count++;
@@ -510,8 +520,9 @@ module sm_axi_mem
     end
     if (watch_enable && burst_overlaps(burst, watch_window)) begin
       aw_watch_count++;
+      // an address first presented in the cycle of the error response was issued before it was seen
       foreach (error_events[i])
-      if (burst.valid_cycle > error_events[i].cycle + watch_grace) begin
+      if (burst.valid_cycle > error_events[i].cycle) begin
         report($sformatf(
                "%s: output write issued %0d cycles after the error response at 0x%010h",
                burst_text(
@@ -524,6 +535,7 @@ module sm_axi_mem
       end
     end
     burst.resp = RESP_OKAY;
+    burst.err_at = 0;
     if (err_wr_enable && burst_overlaps(burst, err_wr_window)) begin
       err_wr_matches++;
       if (err_wr_matches >= err_after) burst.resp = err_wr_resp;
@@ -573,23 +585,36 @@ module sm_axi_mem
     return 1'b0;
   endfunction
 
+  function automatic logic [1:0] beat_resp(burst_t burst);
+    if (err_beat < 0 || burst.beat == burst.err_at) return burst.resp;
+    return RESP_OKAY;
+  endfunction
+
+  function automatic bit held(burst_t burst);
+    return err_hold && burst.resp != RESP_OKAY && burst.beat == burst.err_at;
+  endfunction
+
   // Oldest burst of each ID only, so beats and responses of one ID stay in order
   function automatic int pick(ref burst_t queue[$]);
     int candidates[$];
+    if (in_order) begin
+      if (queue.size() == 0 || queue[0].ready_cycle > cycle || held(queue[0])) return -1;
+      return 0;
+    end
     foreach (queue[i]) begin
       if (queue[i].ready_cycle > cycle) continue;
-      if (err_hold && queue[i].resp != RESP_OKAY && queue[i].beat == 0) continue;
+      if (held(queue[i])) continue;
       if (!behind_same_id(queue, i)) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
-  // oldest ready error burst of its ID that has not started, or -1
+  // oldest ready error burst of its ID that waits at its error beat, or -1
   function automatic int pick_error(ref burst_t queue[$]);
     foreach (queue[i]) begin
-      if (queue[i].ready_cycle > cycle || queue[i].resp == RESP_OKAY || queue[i].beat != 0)
-        continue;
+      if (queue[i].ready_cycle > cycle || queue[i].resp == RESP_OKAY) continue;
+      if (queue[i].beat != queue[i].err_at) continue;
       if (!behind_same_id(queue, i)) return i;
     end
     return -1;
@@ -606,9 +631,9 @@ module sm_axi_mem
     burst = rd_q[index];
     base  = burst.addr + longint'(burst.beat) * BYTES;
     for (int w = 0; w < WORDS; w++)
-    s_axi_rdata[32*w+:32] <= (burst.resp == RESP_OKAY) ? peek(base + 4 * w) : 32'hDEAD_BEEF;
+    s_axi_rdata[32*w+:32] <= (beat_resp(burst) == RESP_OKAY) ? peek(base + 4 * w) : 32'hDEAD_BEEF;
     s_axi_rid <= ID_W'(burst.id);
-    s_axi_rresp <= burst.resp;
+    s_axi_rresp <= beat_resp(burst);
     s_axi_rlast <= burst.beat == burst.len;
     s_axi_rvalid <= 1'b1;
     r_busy = 1'b1;
@@ -675,10 +700,11 @@ module sm_axi_mem
       if (s_axi_rvalid && s_axi_rready) begin
         index = find_seq(rd_q, r_seq);
         if (index >= 0) begin
-          if (rd_q[index].resp != RESP_OKAY && rd_q[index].beat == 0) begin
+          if (rd_q[index].resp != RESP_OKAY && rd_q[index].beat == rd_q[index].err_at) begin
             error_event_t event_entry;
             event_entry.write = 1'b0;
             event_entry.addr  = rd_q[index].addr;
+            event_entry.beat  = rd_q[index].beat;
             event_entry.cycle = cycle;
             error_events.push_back(event_entry);
           end
@@ -704,7 +730,9 @@ module sm_axi_mem
         index = -1;
         if (!interleave) index = find_seq(rd_q, r_seq);
         if (index >= 0 && rd_q[index].beat == 0) index = -1;
-        if (index < 0) index = pick(rd_q);
+        // a burst held at a later error beat keeps the data channel to itself
+        if (index >= 0 && held(rd_q[index])) index = -2;
+        if (index == -1) index = pick(rd_q);
         if (index >= 0) present_beat(index);
       end
 
@@ -724,6 +752,7 @@ module sm_axi_mem
             error_event_t event_entry;
             event_entry.write = 1'b1;
             event_entry.addr  = b_q[index].addr;
+            event_entry.beat  = 0;
             event_entry.cycle = cycle;
             error_events.push_back(event_entry);
           end

@@ -694,6 +694,8 @@ task test_axi_error(string target, bit write);
   submit(1);
   wait_records(1, timeout_cycles);
   if (u_mem.error_events.size() == 0) fail("no burst of the error window got an error response");
+  $display("[%0t] TB first error response on beat %0d of the burst at 0x%010h", $time,
+           u_mem.error_events[0].beat, u_mem.error_events[0].addr);
   info = err_info_word(u_mem.error_events[0].write, u_mem.err_resp);
   expect_record(0, desc.tag, RECORD_AXI_ERROR, info, u_mem.error_events[0].addr,
                 "AXI error record");

@@ -90,7 +90,7 @@ def test_case(name, build, bench, make_case, tb_seed, sim_timeout):
 STRESS = {
     "slow_memory": ["+lat_min=150", "+lat_max=450", "+stall_pct=30", "+blat_max=300"],
     "fast_in_order": ["+lat_min=1", "+lat_max=4", "+stall_pct=0", "+blat_max=2",
-                      "+no_interleave"],
+                      "+no_interleave", "+in_order"],
     "heavy_stalls": ["+stall_pct=60", "+axil_skew_pct=80", "+axil_ready_delay=6"],
 }
 
@@ -145,6 +145,8 @@ CASE_TESTS = [
     ("slverr_key_fetch", "mulrelin_l1", ["+err_resp=2"]),
     ("slverr_key_fetch", "mulrelin_l4_d3", ["+err_resp=3", "+err_after=5"]),
     ("slverr_input_fetch", "mulrelin_l1", ["+err_after=3"]),
+    # the error on a later beat only, which leaves the first beats of the burst good
+    ("slverr_input_fetch", "mulrelin_l4_d3", ["+err_after=4", "+err_beat=9"]),
     ("slverr_output_write", "mulrelin_l1", []),
     ("slverr_workspace_read", "mulrelin_l1", ["+err_after=20"]),
     ("slverr_workspace_write", "mulrelin_l1", ["+err_after=12", "+err_resp=3"]),
