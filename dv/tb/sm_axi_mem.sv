@@ -96,7 +96,7 @@ module sm_axi_mem
   int unsigned            blat_max;
   int unsigned            stall_pct;
   bit                     interleave;
-  // every burst, read or write, is answered in the order of its address
+  // read bursts and write responses go out in the order their addresses were taken
   bit                     in_order;
 
   // error injection

@@ -718,6 +718,12 @@ module tb_top
              ));
       repeat (16) @(posedge clk);
       if (u_mem.outstanding() != 0) fail({"bursts left at the end: ", u_mem.outstanding_text()});
+      if (u_mem.in_order && order_watch) begin
+        $display("[%0t] TB in-order memory: %0d reads out of order, %0d beats interleaved, %0d write responses out of order",
+                 $time, reads_out_of_order, beats_interleaved, responses_out_of_order);
+        if (reads_out_of_order != 0 || beats_interleaved != 0 || responses_out_of_order != 0)
+          fail("the in-order memory returned bursts out of order");
+      end
       $display("[%0t] TB %0d records, %0d command cycles, %0d bench cycles", $time, records_seen,
                command_cycles, cycle);
     endtask
@@ -852,6 +858,12 @@ module tb_top
       repeat (16) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
+      if (u_mem.in_order) begin
+        order_watch = 1'b1;
+        fork
+          watch_port_order();
+        join_none
+      end
 
       if (test_name == "") begin
         need_case();
