@@ -1522,12 +1522,13 @@ task watch_port_order();
 endtask
 
 // The case's first command under three memory behaviours in one run, each
-// bit-exact against the model: short latency without interleaving, long
+// bit-exact against the model: short latency in order, long
 // random latency with interleaved read data and heavy ready stalls, and
 // 300-cycle reads with 10 % stalls. The second must show read bursts
 // completed out of issue order, interleaved read beats, write responses out
 // of order and more than one read ID open, so that the independence of the
-// result from completion order is exercised and not assumed.
+// result from completion order is exercised and not assumed. The first must
+// show none of these.
 task test_memory_order();
   desc_t desc;
   set_t set;
@@ -1547,8 +1548,10 @@ task test_memory_order();
       u_mem.stall_pct = 0;
       u_mem.blat_max = 2;
       u_mem.interleave = 1'b0;
+      u_mem.in_order = 1'b1;
     end else if (profile == 1) begin
       name = "long latency reordered";
+      u_mem.in_order = 1'b0;
       u_mem.lat_min = 1;
       u_mem.lat_max = 900;
       u_mem.stall_pct = 40;
@@ -1572,6 +1575,9 @@ task test_memory_order();
     $display("[%0t] TB memory_order, %s: %0d reads out of order, %0d beats interleaved, %0d write responses out of order, up to %0d read IDs open",
              $time, name, reads_out_of_order, beats_interleaved, responses_out_of_order,
              read_ids_open_max);
+    if (profile == 0 && (reads_out_of_order != 0 || beats_interleaved != 0 ||
+                         responses_out_of_order != 0))
+      fail("memory_order: the in-order memory returned bursts out of order");
     if (profile == 1 && (reads_out_of_order == 0 || beats_interleaved == 0 ||
                          responses_out_of_order == 0 || read_ids_open_max < 2))
       fail("memory_order: the reordering memory did not reorder, so completion order was not exercised");
