@@ -12,3 +12,5 @@ rtl/seq/sm_seq_chk.sv
 rtl/seq/sm_seq_order_chk.sv
 rtl/cmd/sm_cmd_ring_model_chk.sv
 rtl/cmd/sm_cmd_ring_chk.sv
+rtl/common/sm_modred_chk.sv
+rtl/common/sm_modred_top_chk.sv

@@ -10,7 +10,7 @@ RTL=$ROOT/rtl
 MODE=${1:-full}
 
 SOURCES="$RTL/common/sm_modmul.v $RTL/common/sm_modred.v $RTL/common/sm_fifo.v $(sed -e "s|^|$ROOT/|" "$RTL/bconv/sm_bconv.f")"
-CHECKER="$RTL/bconv/sm_bconv_chk.sv"
+CHECKERS="$RTL/bconv/sm_bconv_chk.sv $RTL/common/sm_modred_chk.sv $RTL/common/sm_modred_all_chk.sv"
 
 mkdir -p "$BUILD"
 if [ "$MODE" = quick ]; then
@@ -25,7 +25,7 @@ build() {
   shift
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 -CFLAGS -O1 -j 2 -I"$RTL" -Mdir "$BUILD/obj_$name" -o tb "$@" ${SM_VERILATOR_FLAGS:-} \
-      $SOURCES "$CHECKER" "$HERE/tb_bconv.sv" --top-module tb_bconv \
+      $SOURCES $CHECKERS "$HERE/tb_bconv.sv" --top-module tb_bconv \
       > "$BUILD/build_$name.log" 2>&1; then
     echo "build $name failed, see $BUILD/build_$name.log"
     exit 1

@@ -14,6 +14,7 @@ while read -r file; do
   rtl+=("$root/$file")
 done <"$root/rtl/ntt/sm_ntt.f"
 rtl+=("$root/rtl/ntt/sm_ntt_chk.sv" "$root/rtl/ntt/sm_ntt_pass_chk.sv")
+rtl+=("$root/rtl/common/sm_modred_chk.sv" "$root/rtl/common/sm_modred_all_chk.sv")
 
 total_pass=0
 total_fail=0
