@@ -5,6 +5,7 @@ rtl/ntt/sm_ntt_chk.sv
 rtl/ntt/sm_ntt_pass_chk.sv
 rtl/mac/sm_mac_port_chk.sv
 rtl/mac/sm_mac_acc_chk.sv
+rtl/mac/sm_mac_red_chk.sv
 rtl/mac/sm_mac_core_chk.sv
 rtl/mac/sm_mac_chk.sv
 rtl/bconv/sm_bconv_chk.sv

@@ -25,6 +25,7 @@ unit_sources=(
   rtl/mac/sm_mac_core_chk.sv
   rtl/mac/sm_mac_chk.sv
   rtl/mac/sm_mac_port_chk.sv
+  rtl/mac/sm_mac_red_chk.sv
   rtl/common/sm_modred_chk.sv
   rtl/common/sm_modred_all_chk.sv
 )
