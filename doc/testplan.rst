@@ -270,6 +270,16 @@ Both properties are also bound as concurrent SVA (``sm_seq_order_chk`` and
 ``sm_cmd_ring_chk``) in the top-level testbench and in the sm_seq and sm_cmd
 unit benches.
 
+The reducer value and the fold bound are asserted as concurrent SVA too.
+``sm_modred_chk`` (``a_value``) compares a reducer's output with x mod p of the
+input it took three enabled cycles before. It is bound into every reducer of the
+sm_ntt, sm_mac and sm_bconv unit benches, and into one reducer per multiplier
+group at the top level. ``sm_mac_red_chk`` asserts at every butterfly count
+that no sum takes the fold arm (``a_fold_unused``) and that every MAC reducer
+group returns its sums mod p (``a_value``), and ``a_sum_bound`` in
+``sm_mac_acc_chk`` holds every closed sum to the bound of ``mac_fold``. Unlike
+the proofs, these assertions see only the values the tests produce.
+
 Coverage
 --------
 
@@ -441,3 +451,9 @@ bound of one half, which is what a fraction of exactly one half would give.
    * - ``c_abort_held_request``
      - sm_bconv
      - an abort while a tile read or write of sm_bconv waits for its bank
+   * - ``c_value_checked``
+     - sm_modred
+     - a reducer output is compared with x mod p
+   * - ``c_fold_high``
+     - sm_mac_red
+     - a sum from 2^62 to 2^63 - 1 enters a MAC reducer group
