@@ -5,6 +5,7 @@ rtl/ntt/sm_ntt_chk.sv
 rtl/ntt/sm_ntt_pass_chk.sv
 rtl/mac/sm_mac_port_chk.sv
 rtl/mac/sm_mac_acc_chk.sv
+rtl/mac/sm_mac_red_chk.sv
 rtl/mac/sm_mac_core_chk.sv
 rtl/mac/sm_mac_chk.sv
 rtl/bconv/sm_bconv_chk.sv
@@ -12,3 +13,5 @@ rtl/seq/sm_seq_chk.sv
 rtl/seq/sm_seq_order_chk.sv
 rtl/cmd/sm_cmd_ring_model_chk.sv
 rtl/cmd/sm_cmd_ring_chk.sv
+rtl/common/sm_modred_chk.sv
+rtl/common/sm_modred_top_chk.sv
