@@ -23,6 +23,7 @@ for config in "${configs[@]}"; do
   # The bench compares everything through one 256-bit helper and relies on
   # zero extension, so WIDTHEXPAND is off for the bench build only.
   if ! verilator --binary --timing --assert -Wno-WIDTHEXPAND -j 2 ${SM_VERILATOR_FLAGS:-} \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
     --top-module tb_cmd -Mdir "$obj" -o tb_cmd \
     -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" -GL_MAX="$l_max" \
     -GAXI_DATA_W="$data_w" -GAXI_ADDR_W="$addr_w" \

@@ -17,6 +17,7 @@ for width in 256 128; do
   obj=$build/w$width
   log=$build/w$width.log
   if ! verilator --binary --timing --assert -O2 -j 2 -Wno-fatal -Wno-lint -Wno-style ${SM_VERILATOR_FLAGS:-} \
+      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
       +incdir+rtl -GAXI_DATA_W=$width --top-module tb_dma --Mdir "$obj" -o tb_dma \
       $rtl $bench >"$build/w$width.build.log" 2>&1; then
     echo "build failed at AXI_DATA_W=$width, see $build/w$width.build.log"

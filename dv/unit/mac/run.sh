@@ -51,6 +51,7 @@ run_bench() {
   local dir=$build/${name}_b${butterflies}_l${logn_max}
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" ${SM_VERILATOR_FLAGS:-} \
+      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
       --top-module "$top" -Mdir "$dir" -j 2 "$@" > "$dir.build.log" 2>&1; then
     echo "$name build failed: BUTTERFLIES=$butterflies LOGN_MAX=$logn_max (see $dir.build.log)"
     failed=$((failed + 1))

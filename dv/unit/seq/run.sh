@@ -19,6 +19,7 @@ for config in $CONFIGS; do
   python3 "$ROOT/dv/unit/seq/gen.py" "$out/cases" --logn-max "$logn_max" --l-max "$l_max"
 
   if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style ${SM_VERILATOR_FLAGS:-} \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
     --top-module tb_seq -GLOGN_MAX="$logn_max" -GL_MAX="$l_max" \
     -Mdir "$out/obj" -o tb_seq -I"$RTL" \
     "$RTL/common/sm_fifo.v" \

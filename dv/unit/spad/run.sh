@@ -26,6 +26,7 @@ for config in $configs; do
   dir=$build/b${butterflies}_l${logn_max}
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" ${SM_VERILATOR_FLAGS:-} \
+      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
       --top-module tb_spad -Mdir "$dir" -j 2 "${sources[@]}" > "$dir.build.log" 2>&1; then
     echo "build failed: BUTTERFLIES=$butterflies LOGN_MAX=$logn_max (see $dir.build.log)"
     failed=$((failed + 1))
