@@ -32,12 +32,12 @@ BUILDS = {
     "b8": dict(BUTTERFLIES=8, LOGN_MAX=14, L_MAX=8, AXI_DATA_W=256),
 }
 
-# Every model is compiled at -Os. At -O0 a 16-butterfly tb_top compiles in 65
-# CPU seconds instead of about 320 but simulates about seven times slower, and
-# since the lmax builds also run an acceptance case at l = L_MAX, that case
-# alone took 308 CPU seconds on the unoptimized lmax5 build.
+# The models' C++ is compiled at -O1 in place of Verilator's -Os, because a
+# 16-butterfly tb_top with coverage then builds in 243 CPU seconds instead of
+# 655 and simulates as fast. At -O0 it simulates about seven times slower.
 
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2"]
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
+             "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 VERILATOR += shlex.split(os.environ.get("SM_VERILATOR_FLAGS", ""))
 
 # unit benches by CPU time, longest first
