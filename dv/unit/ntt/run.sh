@@ -30,7 +30,7 @@ for config in $configs; do
   fi
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique ${SM_VERILATOR_FLAGS:-} \
-      -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+      -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
       -I"$root/rtl" --top-module tb_ntt \
       -GBUTTERFLIES="$bf" -GLOGN_MAX="$lmax" -GSEED="$seed" \
       -GVECTORS="\"$dir/vectors\"" \
