@@ -12,7 +12,7 @@ def primes(lo, hi):
 def main(out, rtl_dir, prop_dir, check_value):
     tasks = [f"p{p}" for p in primes(2**11 + 1, 2**12)]
     lines = ["[tasks]"] + tasks + ["", "[options]", "mode prove", "depth 5", "",
-             "[engines]", "smtbmc yices", "", "[script]", "read_verilog sm_modred.v"]
+             "[engines]", "smtbmc bitwuzla", "", "[script]", "read_verilog sm_modred.v"]
     define = " -DCHECK_VALUE" if check_value else ""
     lines.append(f"read_verilog -formal{define} sm_modred_prop.sv")
     for t in tasks:
