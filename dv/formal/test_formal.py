@@ -75,8 +75,9 @@ def test_modred_range():
 def test_modred_value():
     """Barrett reducer output equals x mod p for every 12-bit prime: quotient error at most two."""
     sby, tasks = prime_tasks("modred_value")
-    # Every prime takes about 77 CPU minutes in all, so CI proves every eighth
-    # one and the two ends of the range; make formal-all proves them all.
+    # At about 8 CPU seconds a prime all of them take over half an hour, so CI
+    # proves every eighth one and the two ends of the range; make formal-all
+    # proves them all.
     if os.environ.get("SM_FORMAL_ALL") != "1":
         tasks = tasks[::8] + ([tasks[-1]] if (len(tasks) - 1) % 8 else [])
     run_sby("modred_value", sby, tasks)

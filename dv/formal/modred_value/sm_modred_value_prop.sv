@@ -64,6 +64,11 @@ module sm_modred_value_prop #(
     if (rst_n_reg && u_dut.s2_valid_reg) begin
       assert (s2_rem < 3 * P_WIDE);
     end
+    // The claim does not need the stage 3 check. It is there because it
+    // cuts the proof time by more than half.
+    if (rst_n_reg && u_dut.s3_valid_reg) begin
+      assert (u_dut.s3_x_reg - u_dut.s3_qp_reg == s3_rem_reg[P_W+2:0]);
+    end
     if (rst_n_reg && out_valid) begin
       assert (out_r == out_exp[P_W:0]);
     end
