@@ -92,13 +92,12 @@ Verification
   and writes in one cycle are first proven in the ``b4_n8`` task, and several
   lanes per cycle in ``b8_n7`` and ``b16_n8``. Ownership and pass order are
   checked in simulation only.
-- The reducer value proof (``modred_value``) has no concurrent SVA
-  counterpart. In simulation the value is checked by the unit benches of
-  sm_ntt, sm_mac and sm_bconv against independent arithmetic. Its 255 tasks
-  take about 77 minutes of CPU time, so ``make formal`` (and CI) proves 33 of
-  the primes, every eighth and the two ends, and only ``make formal-all``
-  proves them all. The full set passed once, in 74 minutes of wall clock with
-  ``JOBS=2`` on a loaded 8-core machine.
+- ``make formal`` (and CI) proves the reducer value (``modred_value``) at 33
+  of the 255 12-bit primes, every eighth and the two ends, because all of them
+  take over half an hour of CPU time. Only ``make formal-all`` proves them all.
+  In simulation ``a_value`` checks every reducer of the sm_ntt, sm_mac and
+  sm_bconv unit benches, but at the top level only one reducer per multiplier
+  group, because checking all of them there made the simulation 12 % slower.
 - Branches not covered by ``make coverage`` and not excluded: the saturation
   of the command cycle counter in ``sm_cmd_ring`` (reached only after
   2^32 - 1 cycles, about 12 s at 360 MHz, which no simulation runs), the
@@ -108,8 +107,9 @@ Verification
 - The fold arm of ``sm_mac_red`` is excluded from coverage on the strength of
   ``mac_fold`` (``make formal``), which proves it unreachable at one lane
   group (four butterflies). The eight- and sixteen-butterfly schedules and the
-  operands of the Karatsuba product are not covered by that proof, and the
-  bound of a closed sum is not yet asserted as concurrent SVA in simulation.
+  operands of the Karatsuba product are not covered by that proof. They are
+  checked at every build in simulation only, by ``a_sum_bound`` and
+  ``a_fold_unused``.
 - Mutant ``m32`` (sm_bconv_ctl) survives its bench. The ``bconv_equiv``
   proof of ``make formal`` (task ``m32``) shows that it is equivalent, but
   ``make mutants`` still counts it as a waived survivor, because the runner
