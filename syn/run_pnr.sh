@@ -4,8 +4,11 @@
 #
 #   syn/run_pnr.sh                   whole sm_top through the final report
 #   syn/run_pnr.sh -t sm_ntt         one unit of the reduced build
+#   syn/run_pnr.sh -t sm_dma_wr      a block inside a unit
 #   syn/run_pnr.sh -t sm_ntt route   stop after detailed routing
 #
+# A unit or block is laid out with the parameters of its instance in the
+# reduced sm_top, and every instance of it must have the same ones.
 # ORFS restarts from the last finished stage, so a second call resumes.
 set -euo pipefail
 
@@ -14,7 +17,7 @@ top=sm_top
 while getopts "t:" opt; do
   case $opt in
     t) top=$OPTARG ;;
-    *) sed -n '2,9p' "$0"; exit 2 ;;
+    *) sed -n '2,12p' "$0"; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -32,6 +35,14 @@ else
 fi
 export SM_TOP=$top
 export SM_NICKNAME=$name
+
+# parameters of the block where the reduced sm_top instances it
+export SM_TOP_PARAMS=
+if [ "$top" != sm_top ]; then
+  reduced=$(sed -n 's/^SM_REDUCED_PARAMS = //p' "$root/syn/pnr/config.mk")
+  SM_TOP_PARAMS=$(cd "$snapshot" && python3 "$root/syn/pnr/params.py" "$top" $reduced)
+  echo "parameters of $top: $SM_TOP_PARAMS"
+fi
 
 orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk"
   WORK_HOME="$build" FLOW_VARIANT=base)

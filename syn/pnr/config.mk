@@ -5,7 +5,11 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export DESIGN_NICKNAME = $(or $(SM_NICKNAME),sm_top_pnr)
-export VERILOG_TOP_PARAMS = BUTTERFLIES 4 LOGN_MAX 12 L_MAX 2
+
+# A unit or smaller block gets the parameters of its instance in the reduced
+# sm_top, which run_pnr.sh reads with syn/pnr/params.py.
+SM_REDUCED_PARAMS = BUTTERFLIES 4 LOGN_MAX 12 L_MAX 2
+export VERILOG_TOP_PARAMS = $(or $(SM_TOP_PARAMS),$(SM_REDUCED_PARAMS))
 
 # The 32 bank macros (33 x 84 um each) and the four constant RAM macros take
 # about 100,000 um2, so the die is sized by utilization over cells and macros.
