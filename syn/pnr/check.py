@@ -12,6 +12,8 @@ ZERO_COUNTS = ("unrouted_nets", "inputs_without_delay", "outputs_without_delay",
 COUNTS = ("instances", "cells", "area_um2", "data_inputs", "outputs") + ZERO_COUNTS
 # STA gives an infinite slack to a corner without a timed path
 NO_PATH_SLACK = 1e6
+# 360 MHz, the 2,780 ps of syn/constraint.sdc
+CLOCK_PERIOD_MAX = 2780.0
 
 
 class ReportError(Exception):
@@ -95,6 +97,17 @@ def finish_worst_slack(path):
     return worst
 
 
+def clock_period(path):
+    """Period of the one clock of the written SDC."""
+    clocks = re.findall(r"^create(?:_generated)?_clock\b.*$", read(path), re.MULTILINE)
+    if len(clocks) != 1:
+        raise ReportError(f"{path.name}: {len(clocks)} clocks, one expected")
+    period = re.fullmatch(r"create_clock -name clk -period ([0-9.]+) \[get_ports \{clk\}\]", clocks[0])
+    if not period:
+        raise ReportError(f"{path.name}: cannot parse '{clocks[0]}'")
+    return float(period.group(1))
+
+
 def port_delays(path):
     """Ports named by set_input_delay and set_output_delay, per command and min or max."""
     ports = {(command, bound): set() for command in ("set_input_delay", "set_output_delay")
@@ -135,6 +148,7 @@ def main():
         figures, corners = parse_signoff(reports / "6_signoff.rpt")
         violations = route_violations(logs / "5_2_route.log", reports / "5_route_drc.rpt")
         ports = port_delays(results / "6_final.sdc")
+        period = clock_period(results / "6_final.sdc")
     except ReportError as error:
         print(f"FAIL {error}")
         return 1
@@ -142,6 +156,7 @@ def main():
     print(f"cells           {figures['cells']:.0f} ({figures['instances']:.0f} instances "
           "with fill and tap cells)")
     print(f"area            {figures['area_um2']:.1f} um2")
+    print(f"clock           {period:.1f} ps")
     print(f"router DRC      {violations}")
     print(f"unrouted nets   {figures['unrouted_nets']:.0f}")
     print(f"ports           {figures['data_inputs']:.0f} data inputs, {figures['outputs']:.0f} "
@@ -152,6 +167,8 @@ def main():
         print(f"{corner:6} {setup_ws:9.1f} {setup_tns:11.1f} {hold_ws:9.1f} {hold_tns:11.1f}")
 
     failures = check_port_delays(ports, figures, "6_final.sdc")
+    if period > CLOCK_PERIOD_MAX:
+        failures.append(f"clock period {period:.1f} ps, at most {CLOCK_PERIOD_MAX:.0f} ps allowed")
     if violations:
         failures.append(f"{violations} router DRC violations")
     for key in ZERO_COUNTS:
