@@ -169,6 +169,16 @@ fails on a missing report, a missing section or a line it cannot read. It
 also fails when the worst slack over our corners differs from the worst paths
 of the ORFS final report.
 
+A block inside a unit can be laid out on its own with
+``syn/run_pnr.sh -t <module>``, from the same configuration and SDC. The
+script reads the parameters of the block's instance in the reduced sm_top with
+``syn/pnr/params.py``, because a parent passes derived parameters (for
+sm_dma_wr, ``WIDX_W`` 9 and ``XLEN_W`` 10 in place of its defaults of 11 and
+12). It stops when the module has no instance or its instances differ. The
+ports of such a block get the same delay budgets as those of a unit, which is
+an assumption about the logic around it in its unit and not taken from that
+unit's timing.
+
 The table gives the cells of each unit in the ABC area synthesis above and how
 far its layout got. Only sm_seq has fewer than 40,000 cells.
 
@@ -184,10 +194,14 @@ far its layout got. Only sm_seq has fewer than 40,000 cells.
      - routed, passes ``syn/pnr/check.py`` (below)
    * - sm_dma
      - 65,698
-     - synthesized only, 63,342 cells with the ORFS speed script
+     - write engine sm_dma_wr (29,589 cells) routed, passes
+       ``syn/pnr/check.py`` (below). The read engine sm_dma_rd (33,417 cells
+       with its queues) and the glue were not laid out
    * - sm_cmd
      - 68,130
-     - not started
+     - ring engine sm_cmd_ring (2,152 cells) routed, passes
+       ``syn/pnr/check.py`` (below). sm_cmd_tables (61,031 cells, mostly
+       tables in flops) was not laid out
    * - sm_ntt
      - 292,727
      - not started
@@ -265,6 +279,45 @@ times below are long.
    * - Fill and final report
      - 3 min 8 s
      - 1.2 GiB
+
+sm_dma_wr and sm_cmd_ring
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both blocks were run with the unchanged ``syn/pnr/config.mk`` and passed
+``check.py``. No stage needed setup or hold repair. The detailed router of
+sm_dma_wr took five passes (6,350, 578, 256, 5 and 0 violations). Every data
+input and output of both blocks has its own minimum and maximum delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Routed block
+     - sm_dma_wr
+     - sm_cmd_ring
+   * - Cells (area, utilization)
+     - 29,185 (4,179.0 um2, 42 %)
+     - 2,849 (381.2 um2, 48 %)
+   * - Router DRC violations, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - Worst setup slack WC, BC (TNS 0)
+     - +679.6 ps, +1,059.6 ps
+     - +707.2 ps, +930.0 ps
+   * - Worst hold slack WC, BC (TNS 0)
+     - +65.2 ps, +36.9 ps
+     - +74.1 ps, +28.5 ps
+   * - Data inputs and outputs
+     - 713 and 394
+     - 443 and 543
+   * - Wall time, peak memory
+     - 2 h 29 min 45 s on 3 cores, 9.4 GiB
+     - 57 min 33 s on 1 core, 1.3 GiB
+
+The worst setup path of sm_dma_wr at WC runs from the input ``cancel`` into
+the transfer table, and that of sm_cmd_ring is the combinational path from
+``d_wr_done`` to ``irq_halt``. The two runs shared the machine with other jobs
+at a load average of 8 to 35.
 
 Port delays
 ~~~~~~~~~~~

@@ -18,18 +18,22 @@ Design
 Missed targets
 --------------
 
-- ``make pnr`` does not pass on the whole layout build. It was tried twice.
-  The first run of sm_seq was stopped in detailed routing. The second routed
-  sm_seq with no DRC violation, no unrouted net and positive setup and hold
-  slack at WC and BC (``doc/implementation.rst``), which is the best result so far. The other units
-  of the layout build are too large for one layout run here. sm_dma and sm_cmd
-  have about 66,000 and 68,000 cells, and sm_ntt, sm_spad, sm_bconv and sm_mac
-  290,000 to 410,000 each, while the detailed router of sm_seq already needed
-  9.2 GiB for its 28,000 cells. ``BUTTERFLIES``, ``LOGN_MAX`` and ``L_MAX``
-  are at their smallest tested values, so these units need a finer split (for
-  example sm_bconv's 111,000-cell output FIFO in flops, or sm_mac's lanes)
-  before ``make pnr`` can pass. sm_dma was synthesized for layout (63,342
-  cells) and not placed, and the others were not started.
+- ``make pnr`` does not pass on the whole layout build. It was tried three
+  times. The first run of sm_seq was stopped in detailed routing, and the
+  second routed it with no DRC violation, no unrouted net and positive setup
+  and hold slack at WC and BC. The third laid out two blocks inside units with
+  the same result, sm_dma's write engine sm_dma_wr (29,589 cells) and sm_cmd's
+  ring engine sm_cmd_ring (2,152 cells), which is the best result so far
+  (``doc/implementation.rst``). The rest of the layout build is too large for
+  one layout run here. sm_dma's read engine has 33,417 cells with its queues,
+  sm_cmd_tables 61,031 cells, mostly parameter tables in flops with no block to
+  split off, and sm_ntt, sm_spad, sm_bconv and sm_mac 290,000 to 410,000 each,
+  while the detailed router already needed 9.4 GiB for sm_dma_wr's 29,000
+  cells. ``BUTTERFLIES``, ``LOGN_MAX`` and ``L_MAX`` are at their smallest
+  tested values, so these parts need a finer split (for example sm_bconv's
+  111,000-cell output FIFO in flops, or sm_mac's lanes), or for sm_cmd_tables
+  the tables in a RAM, before ``make pnr`` can pass. sm_dma_rd looks feasible
+  the way sm_dma_wr was done but was not started.
 - ``make gls`` has not passed on the netlist of the whole layout build
   (1,509,653 cells), because neither simulator holds it on this machine
   (24 GB, shared). Icarus was stopped at 14.6 GB while it compiled that
