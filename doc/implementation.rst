@@ -28,7 +28,10 @@ Before placement the clock is ideal and only data pins are timed, because the
 reset has no buffer tree yet.
 
 The default build meets 360 MHz before placement with 751 ps of setup slack
-and no failing endpoint (``make synth``).
+and no failing endpoint (``make synth``). The synthesis and the gate-level
+runs of sm_cmd below were made before the constant RAM write of sm_cmd was
+moved after its write response, which added one flop and its select logic to
+the register slave. That change has not been synthesized.
 
 .. list-table::
    :header-rows: 1
