@@ -28,10 +28,11 @@ Before placement the clock is ideal and only data pins are timed, because the
 reset has no buffer tree yet.
 
 The default build meets 360 MHz before placement with 751 ps of setup slack
-and no failing endpoint (``make synth``). The synthesis and the gate-level
-runs of sm_cmd below were made before the constant RAM write of sm_cmd was
-moved after its write response, which added one flop and its select logic to
-the register slave. That change has not been synthesized.
+and no failing endpoint (``make synth``). This synthesis was made before the
+constant RAM write of sm_cmd was moved after its write response, which added
+one flop and its select logic to the register slave, and it has not been
+repeated since. The gate-level run of sm_cmd below uses a netlist synthesized
+after that change.
 
 .. list-table::
    :header-rows: 1
@@ -391,9 +392,9 @@ random memory timing in another order.
      - 324 s
      - 7 s
    * - sm_cmd
-     - 39 s, 1.2 GB
-     - 121 s, 1.0 GB
-     - 81 s
+     - 118 s, 1.2 GB
+     - 255 s, 1.0 GB
+     - 157 s
    * - sm_dma
      - 47 s, 1.3 GB
      - 117 s, 0.9 GB
