@@ -76,16 +76,17 @@ Verification
   read-before-write proof 6.2, the NTT bank proof 4.5 and the MAC fold proof
   2.6.
 - CI does not meet its aim of half an hour. Its last run of ``.ci/run`` on a
-  clean clone took 46.5 minutes on 8 cores, with the targets side by side
-  (``make ci``): the 173 tests took 46 minutes 24 seconds, and ``formal``
-  (22.8 minutes) and then the mutants (23.7 minutes) ran beside them. The
-  suite used 239 CPU minutes (``python3 dv/tests/cpu_report.py``), 69 of them
-  for the builds of its ten tb_top models, which are now compiled at -Os and
-  hold the first 20 minutes of the run. Before the targets ran side by side,
-  CI took 63 minutes on 8 cores. On two cores CI has not been run to the
-  end. From the CPU time of the suite, the proofs (about 88 CPU minutes by
-  the task times in ``dv/formal/README.rst``) and the mutants (about 30), it
-  would need about 180 minutes there and miss the 120-minute limit.
+  clean clone took 66.2 minutes on 8 cores that a three-core layout run and
+  other jobs also used, with the targets side by side (``make ci``). The 191
+  tests took 65 minutes 55 seconds, and ``formal`` (27.8 minutes) and then the
+  mutants (17.0 minutes) ran beside them. The suite used 267 CPU minutes
+  (``python3 dv/tests/cpu_report.py``), 35 of them for builds, now that the
+  models are compiled at -O1, against 239 and 69 in the run before with 173
+  tests. The tests added since, which cover a key error in the middle of a
+  key, resets across a running command, memory order and the residue range,
+  account for the rest. On two cores CI has not been run to the end. From the
+  CPU time of the suite, the proofs and the mutants it would need about three
+  hours there and miss the 120-minute limit.
 - The command-ring progress proof assumes that sm_dma and sm_seq answer every
   request. That sm_seq completes every command is shown in simulation only.
   The simulation checks the bound in the engine's own cycles, not the bound in
