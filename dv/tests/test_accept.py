@@ -85,6 +85,18 @@ def run(binary, log, plusargs, timeout):
     return output
 
 
+def run_on_case(test, name, build, extra, stem, bench, make_case, tb_seed, timeout):
+    """A bench test on a model case that must fit the build, or on none when name is None."""
+    binary = bench(build)
+    plusargs = [f"+test={test}"] + extra + seed_args(tb_seed)
+    if name is not None:
+        limits = BUILDS[build]
+        for spec in case_spec(name)["sets"]:
+            assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
+        plusargs.append(f"+case={make_case(name, tb_seed)}")
+    run(binary, BUILD / f"tb_{build}" / f"accept_{stem}_s{tb_seed}.log", plusargs, timeout)
+
+
 def host_noise(seed):
     """Unaligned register offsets and CTRL writes of RESUME and FATAL_CLEAR while running."""
     rng = random.Random(seed * 7919 + 1)
@@ -123,14 +135,8 @@ DIRECTED_RUNS = [
 @pytest.mark.parametrize("test,name,build,extra", DIRECTED_RUNS,
                          ids=[f"{t}-{n}-{b}" for t, n, b, _ in DIRECTED_RUNS])
 def test_directed(test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
-    limits = BUILDS[build]
-    for spec in case_spec(name)["sets"]:
-        assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
-    binary = bench(build)
-    case_dir = make_case(name, tb_seed)
-    log = BUILD / f"tb_{build}" / f"accept_{test}_{name}_s{tb_seed}.log"
-    run(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
-        sim_timeout)
+    run_on_case(test, name, build, extra, f"{test}_{name}", bench, make_case, tb_seed,
+                sim_timeout)
 
 
 # AXI errors and resets at random points of random cases: build, seed, shape, test. The
@@ -180,15 +186,7 @@ INTERFACE_RUNS = [
                          ids=[run[0] for run in INTERFACE_RUNS])
 def test_interface_rule(ident, test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
     """Resets while stopped, accesses that meet in one cycle, and a wrapped 4,096-entry ring."""
-    binary = bench(build)
-    plusargs = [f"+test={test}"] + extra + seed_args(tb_seed)
-    if name is not None:
-        limits = BUILDS[build]
-        for spec in case_spec(name)["sets"]:
-            assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
-        plusargs.append(f"+case={make_case(name, tb_seed)}")
-    log = BUILD / f"tb_{build}" / f"accept_{ident}_s{tb_seed}.log"
-    run(binary, log, plusargs, sim_timeout)
+    run_on_case(test, name, build, extra, ident, bench, make_case, tb_seed, sim_timeout)
 
 
 # RESUME, FATAL_CLEAR and the error registers on random cases: id, build, seed, shape, test,
@@ -259,11 +257,4 @@ TRAFFIC_RUNS = [
                          ids=[run[0] for run in TRAFFIC_RUNS])
 def test_in_traffic(ident, test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
     """Resets in mid-command with an access in the first cycle after, and memory order."""
-    limits = BUILDS[build]
-    for spec in case_spec(name)["sets"]:
-        assert spec["logn"] <= limits["LOGN_MAX"] and spec["l"] <= limits["L_MAX"]
-    binary = bench(build)
-    case_dir = make_case(name, tb_seed)
-    log = BUILD / f"tb_{build}" / f"accept_{ident}_s{tb_seed}.log"
-    run(binary, log, [f"+test={test}", f"+case={case_dir}"] + extra + seed_args(tb_seed),
-        sim_timeout)
+    run_on_case(test, name, build, extra, ident, bench, make_case, tb_seed, sim_timeout)
