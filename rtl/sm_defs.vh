@@ -31,6 +31,7 @@ localparam PORT_MAC2 = 4;
 localparam PORT_MAC3 = 5;
 localparam PORT_COL_IN = 6;
 localparam PORT_COL_OUT = 7;
+localparam PORT_AUTO = 8;
 
 // slot use
 localparam DATA_SLOTS = 10;
@@ -63,10 +64,18 @@ localparam CNT_W = 4;
 localparam T_W = 18;
 localparam T_MAX = (1 << 17) + 1;
 
+// identifiers of the two engines
+localparam [31:0] ID_MUL_ENGINE = 32'h534D_0100;
+localparam [31:0] ID_ROT_ENGINE = 32'h5352_0100;
+
 // opcodes and completion status
 localparam OP_W = 8;
 localparam OP_MUL = 8'd1;
 localparam OP_MUL_RELIN = 8'd2;
+localparam OP_ROTATE = 8'd3;
+localparam OP_CONJ = 8'd4;
+localparam OP_GALOIS = 8'd5;
+localparam GALOIS_W = 32;
 localparam STATUS_W = 2;
 localparam ST_DONE = 2'd0;
 localparam ST_AXI_ERROR = 2'd1;
