@@ -3,6 +3,8 @@ rtl/common/sm_modred.v
 rtl/common/sm_modmul.v
 rtl/common/sm_fifo.v
 rtl/common/sm_ram_sp.v
+rtl/common/sm_ram_1r1w.v
+rtl/common/sm_ram_fifo.v
 rtl/cmd/sm_cmd_tables.v
 rtl/cmd/sm_cmd_ring.v
 rtl/cmd/sm_cmd.v

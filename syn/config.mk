@@ -35,9 +35,10 @@ export ADDER_MAP_FILE :=
 # bank that fell back to flops would still stop synthesis here.
 export SYNTH_MEMORY_MAX_BITS = 32768
 
-# RAM macros behind sm_ram_sp
+# RAM macros behind sm_ram_sp and register files behind sm_ram_1r1w
 SM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
-            fakeram7_256x32 fakeram7_2048x39
+            fakeram7_256x32 fakeram7_2048x39 \
+            fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(SM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

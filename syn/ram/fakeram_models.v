@@ -1,6 +1,8 @@
-// Behavioural stand-ins for the ASAP7 fakeram macros, used only to check the
-// tiling in sm_ram_sp. Read data goes unknown on a write, so that a client
-// relying on it would fail here, and holds while the macro is not enabled.
+// Behavioural stand-ins for the ASAP7 fakeram and fakeregfile macros, used to
+// check the tiling in sm_ram_sp and sm_ram_1r1w. Single-port read data goes
+// unknown on a write, so that a client relying on it would fail here, and holds
+// while the macro is not enabled. A register file read of the word being
+// written in the same cycle is unknown.
 module sm_fakeram_model #(
     parameter BITS = 32,
     parameter ADDR_WIDTH = 8
@@ -151,5 +153,121 @@ module fakeram7_2048x39 (
       .addr_in(addr_in),
       .wd_in(wd_in),
       .rd_out(rd_out)
+  );
+endmodule
+
+module sm_fakeregfile_model #(
+    parameter BITS = 64,
+    parameter ADDR_WIDTH = 6
+) (
+    input                       wclk,
+    input                       wen_in,
+    input      [ADDR_WIDTH-1:0] waddr_in,
+    input      [      BITS-1:0] wdata_in,
+    input      [      BITS-1:0] wmask_in,
+    input                       rclk,
+    input                       ren_in,
+    input      [ADDR_WIDTH-1:0] raddr_in,
+    output reg [      BITS-1:0] rdata_out
+);
+
+  reg [BITS-1:0] mem_reg[0:(1<<ADDR_WIDTH)-1];
+
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem_reg[waddr_in] <= (mem_reg[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      if (wen_in && waddr_in == raddr_in) begin
+        rdata_out <= {BITS{1'bx}};
+      end else begin
+        rdata_out <= mem_reg[raddr_in];
+      end
+    end
+  end
+
+endmodule
+
+module fakeregfile_32x46 (
+    input         wclk,
+    input         wen_in,
+    input  [ 4:0] waddr_in,
+    input  [45:0] wdata_in,
+    input  [45:0] wmask_in,
+    input         rclk,
+    input         ren_in,
+    input  [ 4:0] raddr_in,
+    output [45:0] rdata_out
+);
+  sm_fakeregfile_model #(
+      .BITS(46),
+      .ADDR_WIDTH(5)
+  ) u_model (
+      .wclk(wclk),
+      .wen_in(wen_in),
+      .waddr_in(waddr_in),
+      .wdata_in(wdata_in),
+      .wmask_in(wmask_in),
+      .rclk(rclk),
+      .ren_in(ren_in),
+      .raddr_in(raddr_in),
+      .rdata_out(rdata_out)
+  );
+endmodule
+
+module fakeregfile_64x64 (
+    input         wclk,
+    input         wen_in,
+    input  [ 5:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in,
+    input         rclk,
+    input         ren_in,
+    input  [ 5:0] raddr_in,
+    output [63:0] rdata_out
+);
+  sm_fakeregfile_model #(
+      .BITS(64),
+      .ADDR_WIDTH(6)
+  ) u_model (
+      .wclk(wclk),
+      .wen_in(wen_in),
+      .waddr_in(waddr_in),
+      .wdata_in(wdata_in),
+      .wmask_in(wmask_in),
+      .rclk(rclk),
+      .ren_in(ren_in),
+      .raddr_in(raddr_in),
+      .rdata_out(rdata_out)
+  );
+endmodule
+
+module fakeregfile_128x64 (
+    input         wclk,
+    input         wen_in,
+    input  [ 6:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in,
+    input         rclk,
+    input         ren_in,
+    input  [ 6:0] raddr_in,
+    output [63:0] rdata_out
+);
+  sm_fakeregfile_model #(
+      .BITS(64),
+      .ADDR_WIDTH(7)
+  ) u_model (
+      .wclk(wclk),
+      .wen_in(wen_in),
+      .waddr_in(waddr_in),
+      .wdata_in(wdata_in),
+      .wmask_in(wmask_in),
+      .rclk(rclk),
+      .ren_in(ren_in),
+      .raddr_in(raddr_in),
+      .rdata_out(rdata_out)
   );
 endmodule

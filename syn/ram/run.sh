@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Checks the ASAP7 macro tiling of sm_ram_sp against a plain array model.
+# Checks the ASAP7 macro tiling of sm_ram_sp, sm_ram_1r1w and sm_ram_fifo
+# against plain models.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -8,7 +9,10 @@ mkdir -p "$build"
 
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -DSM_ASAP7_MACROS \
   --top-module tb_ram_map --Mdir "$build/obj" -o tb_ram_map \
-  "$root/rtl/common/sm_ram_sp.v" "$root/syn/ram/fakeram_models.v" \
+  "$root/rtl/common/sm_ram_sp.v" "$root/rtl/common/sm_ram_1r1w.v" \
+  "$root/rtl/common/sm_fifo.v" "$root/rtl/common/sm_ram_fifo.v" \
+  "$root/rtl/common/sm_ram_fifo_chk.sv" \
+  "$root/syn/ram/fakeram_models.v" \
   "$root/syn/ram/tb_ram_map.sv" > "$build/build.log" 2>&1; then
   tail -30 "$build/build.log"
   echo "0 passed, 1 failed"
