@@ -1,9 +1,9 @@
 // Tile writer of the base converter. Residues arrive for two output limbs and
 // one group of lanes per cycle. Groups that do not end a word are kept per limb
-// until the last slice arrives. Full words then go through a FIFO in pairs and
-// to scratchpad port 7 one at a time. A pulse marks the last word of every
-// output tile. On a flush the FIFO is emptied, but only once a word that is
-// waiting for its bank has been granted.
+// until the last slice arrives. Full words then go in pairs through a FIFO in
+// RAM and to scratchpad port 7 one at a time. A pulse marks the last word of
+// every output tile. On a flush the FIFO is emptied, but only once a word that
+// is waiting for its bank has been granted.
 module sm_bconv_wr #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
@@ -135,7 +135,7 @@ module sm_bconv_wr #(
   end
 
   // one entry holds the words of outputs 2k and 2k + 1
-  sm_fifo #(
+  sm_ram_fifo #(
       .WIDTH     (FIFO_W),
       .DEPTH_LOG2(FIFO_LOG2)
   ) u_fifo (
