@@ -893,10 +893,11 @@ constants of both outputs (one cycle), and runs two ``sm_scale_red`` reducers
 of five stages. ``sm_bconv_wr`` keeps the slices that do not end a word per
 output, pushes completed words of outputs 2k and 2k + 1 together into a
 32-entry FIFO, and writes them one at a time to word ``(m N/256) + w`` of the
-output tile buffer. The feed only starts a group that completes words when the
-FIFO has ``ceil(n'/2)`` free entries. These credits must cover the loop from a
-group start through the pipeline to the FIFO pop, about 40 cycles, during which
-a pass with ``ceil(n'/2)`` equal to the steps (MODUP with a digit of 4 at
+output tile buffer. The FIFO keeps its entries in register-file macros
+through ``sm_ram_fifo``, whose outputs behave as those of a FIFO in flops. The
+feed only starts a group that completes words when the FIFO has ``ceil(n'/2)``
+free entries. These credits must cover the loop from a group start through the
+pipeline to the FIFO pop, about 40 cycles, during which a pass with ``ceil(n'/2)`` equal to the steps (MODUP with a digit of 4 at
 l = 8) keeps port 7 busy every cycle. With 16 entries that pass ran at 77 % of
 its ideal rate.
 
@@ -1175,6 +1176,9 @@ with one array per prime field, and the constant RAM in an ``sm_ram_sp`` of
 HALF_P, and port B (sm_bconv) p, mu and HALF_P, both registered one cycle after
 the entry. The constant RAM registers the sm_bconv request before the macro,
 which gives the two-cycle latency, and gives that port priority over the host.
+The prime table stays in flops, because it is read at three independent
+entries in a cycle (both ports and the host read, which sm_cmd takes in its
+decode cycle).
 
 ``sm_cmd_ring`` runs the rings with the state machine below. A command
 passes through every state from ``S_CLEAR`` to ``S_WRITE_WAIT`` in order, and a

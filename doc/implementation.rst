@@ -138,6 +138,140 @@ Reworking sm_mac into 32 shared lanes took it from 963,652 cells to 841,338
 in unit runs with the same script (``syn/run_synth.sh -t sm_mac -n mac_before
 -a`` on the old RTL and ``-n mac_after -a`` on the new).
 
+Arrays and RAM macros
+---------------------
+
+The stock flow builds no array of more than 4,096 bits from flops. Our
+configuration raises that limit to 32,768 bits for the bank requests of
+sm_spad (below), and every other large memory sits behind a RAM wrapper that
+maps it to ASAP7 macros when ``SM_ASAP7_MACROS`` is defined. ``sm_ram_sp``
+tiles the single-port fakeram macros and ``sm_ram_1r1w`` the fakeregfile
+macros, which have one write and one read port (32x46, 64x64 and 128x64). Each
+wrapper takes the macro kind that needs the fewest tiles (``sm_ram_sp``) or the
+least area (``sm_ram_1r1w``) and has a behavioural array for simulation. ``syn/ram/run.sh`` checks the tiling
+of both against plain models, with stand-ins for the macros from
+``syn/ram/fakeram_models.v``.
+
+Note that the fakeregfile Verilog files of the platform have the ports of a
+single-port RAM, which do not match their LEF and Liberty views. Those have
+separate read and write clocks, enables and addresses, and a write mask per
+bit. The wrapper and our stand-ins follow the LEF and Liberty pins, and the
+mask is tied to all ones.
+
+``sm_ram_fifo`` is a FIFO on ``sm_ram_1r1w``. A RAM read takes a cycle, so
+the FIFO fetches entries ahead into a two-entry queue of flops whose head is
+the output, and an entry that finds the RAM empty goes straight into the queue.
+For any traffic that ``sm_fifo`` of the same depth accepts, its valid and
+data outputs are then those of ``sm_fifo`` in every cycle, and it holds two
+entries more. ``syn/ram/run.sh`` runs both FIFOs on the same traffic and
+compares them.
+
+The table lists every array of more than 1,024 bits in the default build. We
+read the design into Yosys (``read_slang``, ``proc``, ``memory_collect``) and
+took the width and depth of every memory it found. Registers that are read
+together at one index, such as the fields of the prime table, count as one
+array.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 22 16 24
+
+   * - Array
+     - Words x bits
+     - Ports per cycle
+     - Kept in
+     - Reason
+   * - Scratchpad banks (sm_spad), 32 of them
+     - 1,024 x 256 each
+     - one read or write
+     - 4 fakeram7_256x256 each
+     - single-port banks
+   * - Constant RAM (sm_cmd_tables)
+     - 8,192 x 32
+     - one read or write
+     - 4 fakeram7_2048x39
+     - sm_bconv and the host share the port
+   * - Output FIFO (sm_bconv_wr)
+     - 32 x 527
+     - one read, one write
+     - 12 fakeregfile_32x46
+     - 32 x 525 at the layout build
+   * - Bank requests (sm_spad)
+     - 32 x 256
+     - every bank its own word
+     - flops
+     - one request register per bank, which Yosys collects as one array
+   * - Prime table (sm_cmd_tables)
+     - 32 x 224
+     - three reads (ports A and B, host), one write
+     - flops
+     - three reads at independent entries, and sm_cmd takes the host read in
+       its decode cycle without waiting for a RAM
+   * - Microcode (sm_seq_rom)
+     - 128 x 26
+     - one read
+     - logic
+     - constant
+   * - Input constants (sm_bconv_in)
+     - 16 x 224
+     - five reads at pipeline stages I0 to E3
+     - flops
+     - each stage reads its own step
+   * - Output constants (sm_scale)
+     - 17 x 158
+     - two reads, loaded by field
+     - flops
+     - outputs 2k and 2k + 1 every cycle
+   * - Read data FIFO (sm_dma_rd)
+     - 8 x 277
+     - one read, one write
+     - flops
+     - eight entries, a quarter of the smallest register file
+   * - Word assembly (sm_bconv_wr)
+     - 17 x 128
+     - two reads, two writes
+     - flops
+     - outputs 2k and 2k + 1 every cycle
+   * - W queue (sm_dma_wr)
+     - 8 x 257
+     - one read, one write
+     - flops
+     - eight entries
+   * - Client read data (sm_spad)
+     - 8 x 256
+     - every port its own word
+     - flops
+     - output registers of the client ports
+   * - Response FIFOs (sm_mac_port), four of them
+     - 8 x 256 each
+     - one read, one write
+     - flops
+     - eight entries
+   * - Accumulators (sm_mac_acc)
+     - 3 x 512
+     - every word every cycle
+     - flops
+     - all three accumulate a beat at once, and the reducers read them
+   * - Karatsuba operands (sm_mac_core)
+     - 6 x 256
+     - every word every cycle
+     - flops
+     - a pipeline stage of six words
+   * - Transfer addresses (sm_dma_rd, sm_dma_wr)
+     - 32 x 40 each
+     - one read, one write
+     - flops
+     - read in the cycle that gives the ID
+
+The sm_dma transfer addresses would each fit one fakeregfile_32x46 if their
+read moved one cycle earlier. With the output FIFO in macros, sm_bconv of the
+layout build went from 331,588 cells to 227,128, and its writer sm_bconv_wr
+from 118,069 cells (18,183 flops) to 12,779 cells (2,431 flops) and 12 macros.
+Both figures come from ``syn/run_synth.sh -t sm_bconv -G BUTTERFLIES=4
+-G LOGN_MAX=12 -G L_MAX=2 -a``, before and after the change. sm_cmd, whose
+tables did not change, has 68,259 cells in the same run
+(``-t sm_cmd``).
+
 Layout
 ------
 
