@@ -1,12 +1,15 @@
 // Column-pass engine. sm_bconv_ctl loads the conversion constants of a pass,
 // sm_bconv_tiles moves 32 coefficient tiles between memory and the tile slots,
 // and the feed, the input stage, the element array, sm_scale and the writer
-// convert one tile while others are loaded and stored.
+// convert one tile while others are loaded and stored. The rotation build
+// (ROTATION = 1) runs MODUP and PCONV only, with 2 L_MAX elements of L_MAX
+// constants and no scale-and-round path.
 module sm_bconv #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -75,16 +78,20 @@ module sm_bconv #(
   localparam LANES = NTT_LANES;
   localparam SLICES = WORD_COEFS / LANES;
   localparam SLICE_W = $clog2(SLICES);
-  localparam PES = 2 * L_MAX + 1;
-  localparam PE_CONSTS = 2 * L_MAX;
+  // MODUP writes l + alpha outputs from alpha inputs, so the rotation build
+  // needs 2 L_MAX elements but only L_MAX inputs and constants per element
+  localparam PES = ROTATION ? 2 * L_MAX : 2 * L_MAX + 1;
+  localparam PE_CONSTS = ROTATION ? L_MAX : 2 * L_MAX;
   localparam CIDX_W = $clog2(PE_CONSTS);
-  localparam IN_MAX = 2 * L_MAX;
+  localparam IN_MAX = ROTATION ? L_MAX : 2 * L_MAX;
   localparam IDX_W = $clog2(IN_MAX);
   localparam STEP_W = 6;
   localparam M_W = 5;
   localparam ACC_CNT_W = 5;
-  localparam V_W = 36;
+
+  // Without SCALE_A the estimate v is at most n, which fits V_SMALL_W bits.
   localparam V_SMALL_W = 5;
+  localparam V_W = ROTATION ? V_SMALL_W : 36;
   localparam ACC_W = ACC_CNT_W + 62;
   localparam GROUP_W = LOGN_MAX - 8 + SLICE_W;
   localparam TW_W = LOGN_MAX - 8;
@@ -191,7 +198,8 @@ module sm_bconv #(
       .SLICE_W    (SLICE_W),
       .GROUP_W    (GROUP_W),
       .TILE_OUT_W (TILE_OUT_W),
-      .SHIFT_W    (SHIFT_W)
+      .SHIFT_W    (SHIFT_W),
+      .ROTATION   (ROTATION)
   ) u_ctl (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -331,12 +339,13 @@ module sm_bconv #(
   );
 
   sm_bconv_in #(
-      .LANES  (LANES),
-      .IN_MAX (IN_MAX),
-      .IDX_W  (IDX_W),
-      .STEP_W (STEP_W),
-      .SLICE_W(SLICE_W),
-      .V_W    (V_W)
+      .LANES   (LANES),
+      .IN_MAX  (IN_MAX),
+      .IDX_W   (IDX_W),
+      .STEP_W  (STEP_W),
+      .SLICE_W (SLICE_W),
+      .V_W     (V_W),
+      .ROTATION(ROTATION)
   ) u_in (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -406,7 +415,8 @@ module sm_bconv #(
       .M_W      (M_W),
       .CNT_W    (ACC_CNT_W),
       .V_W      (V_W),
-      .V_SMALL_W(V_SMALL_W)
+      .V_SMALL_W(V_SMALL_W),
+      .ROTATION (ROTATION)
   ) u_scale (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -3,7 +3,8 @@ module sm_bconv_chk #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter ROTATION = 0
 ) (
     input                  clk,
     input                  rst_n,
@@ -55,6 +56,7 @@ module sm_bconv_chk #(
   wire [BUF_W-1:0] wr_buf = x_wr_done_tag[BUF_W-1:0];
   wire tin_held = tin_req_valid && !tin_req_ready;
   wire tout_held = tout_req_valid && !tout_req_ready;
+  wire left_out = pass_valid && pass_ready && !u_ctl.kind_built;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -101,7 +103,21 @@ module sm_bconv_chk #(
       u_ctl.state_reg
   ) == ST_RUN && $past(
       u_tiles.stored_reg
-  ) == TILES);
+  ) == TILES || $past(
+      left_out
+  ));
+
+  // a kind that the build leaves out completes in the next cycle, untouched
+  a_left_out_done :
+  assert property (left_out |=> (pass_done || abort) && u_ctl.ctl_idle);
+  a_left_out_quiet :
+  assert property (left_out |=> !crd_valid && !x_valid && !$rose(
+      tin_req_valid
+  ) && !$rose(
+      tout_req_valid
+  ));
+  c_left_out :
+  cover property (left_out);
   a_tbl_in_setup :
   assert property (u_ctl.tbl_req_valid_reg |-> $past(u_ctl.state_reg) == ST_TBL);
   a_abort_no_start :
@@ -231,7 +247,7 @@ module sm_bconv_chk #(
 
 
   // fraction estimate v at zero and at its largest value, the input count
-  localparam V_W = 36;
+  localparam V_W = ROTATION ? 5 : 36;
   reg estimate_zero;
   reg estimate_max;
   integer group;
@@ -259,7 +275,8 @@ bind sm_bconv sm_bconv_chk #(
     .LOGN_MAX   (LOGN_MAX),
     .L_MAX      (L_MAX),
     .BUTTERFLIES(BUTTERFLIES),
-    .AXI_ADDR_W (AXI_ADDR_W)
+    .AXI_ADDR_W (AXI_ADDR_W),
+    .ROTATION   (ROTATION)
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -2,6 +2,8 @@
 // from the constant RAM and the p, mu and HALF_P of its primes from the prime
 // table, routing every constant to the input stage, the elements or sm_scale.
 // It then stays in ST_RUN until the tile logic reports all 32 tiles stored.
+// A kind that the rotation build leaves out completes at once, with no
+// constant read, no transfer and no output.
 module sm_bconv_ctl #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
@@ -17,7 +19,8 @@ module sm_bconv_ctl #(
     parameter SLICE_W = 1,
     parameter GROUP_W = 7,
     parameter TILE_OUT_W = 11,
-    parameter SHIFT_W = 3
+    parameter SHIFT_W = 3,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -199,6 +202,7 @@ module sm_bconv_ctl #(
   wire [OFF_W-1:0]        out_const_words = {{(OFF_W-M_W){1'b0}}, nout_reg} *
                                       ({{(OFF_W-M_W){1'b0}}, n_reg} + 1'b1);
   wire [31:0] crd_ret_word = {{(32 - OFF_W) {1'b0}}, crd_ret_off};
+  wire kind_built = !ROTATION || (pass_kind == COL_MODUP) || (pass_kind == COL_PCONV);
   wire [CONST_AW-1:0]     dir_word = (pass_kind == COL_MODUP) ?
                                      {{(CONST_AW-DIGIT_W){1'b0}}, pass_digit} + DIR_MODUP :
                                      {{(CONST_AW-COL_KIND_W){1'b0}}, pass_kind};
@@ -215,9 +219,11 @@ module sm_bconv_ctl #(
       crd_valid_reg <= 1'b0;
       case (state_reg)
         ST_IDLE: begin
-          if (accept) begin
+          if (accept && kind_built) begin
             state_reg     <= ST_DIR;
             crd_valid_reg <= 1'b1;
+          end else if (accept) begin
+            pass_done_reg <= 1'b1;
           end
         end
         ST_DIR: begin
@@ -289,7 +295,7 @@ module sm_bconv_ctl #(
 
   // derived shape, stable from the header on
   always @(posedge clk) begin
-    raw_reg <= (kind_reg == COL_SCALE_A);
+    raw_reg <= !ROTATION && (kind_reg == COL_SCALE_A);
     round_reg <= (kind_reg != COL_PCONV);
     pconv_reg <= (kind_reg == COL_PCONV);
     steps_reg <= raw_reg ? {1'b0, n_reg} + {1'b0, nout_reg} : {1'b0, n_reg};

@@ -3,14 +3,17 @@
 // fixed-point overflow estimate S with 64 fraction bits. The 31 x 96 bit
 // fraction product is split into three 32 x 32 products in successive stages.
 // The rounded or floored estimate of every group goes to sm_scale through a
-// small FIFO, and the products y_j go on to the processing elements.
+// small FIFO, and the products y_j go on to the processing elements. The
+// rotation build leaves out the raw inputs of SCALE_A, and with them the
+// integer part of every term, which is zero when y_j is below x_j.
 module sm_bconv_in #(
     parameter LANES = 4,
     parameter IN_MAX = 16,
     parameter IDX_W = 4,
     parameter STEP_W = 6,
     parameter SLICE_W = 1,
-    parameter V_W = 36
+    parameter V_W = 36,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -64,6 +67,7 @@ module sm_bconv_in #(
   localparam FRAC_W = 64;
   localparam VFIFO_LOG2 = 2;
   localparam SLICE_BITS = LANES * 32;
+  localparam TAG_W = ROTATION ? 1 : 32;
 
   // per-input constants
   reg     [            31:0] pre_reg                         [0:IN_MAX-1];
@@ -148,7 +152,8 @@ module sm_bconv_in #(
   wire    [       LANES-1:0] mm_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [    LANES*32-1:0] mm_r;
-  wire    [    LANES*32-1:0] mm_tag;
+  wire    [ LANES*TAG_W-1:0] mm_tag;
+  wire                       raw = !ROTATION && cfg_raw;
   wire                       mm_rst_n = rst_n && !flush;
 
   wire    [       IDX_W-1:0] in_idx = in_step[IDX_W-1:0];
@@ -266,7 +271,7 @@ module sm_bconv_in #(
       wire [31:0] x = i0_x_reg[lane*32+:32];
       wire [31:0] x_half = x + i0_half_reg;
       wire [32:0] x_wrap = {1'b0, x} + {1'b0, i0_half_reg} - {1'b0, i0_p_reg};
-      wire [31:0] u = cfg_raw ? x : (x_wrap[32] ? x_half : x_wrap[31:0]);
+      wire [31:0] u = raw ? x : (x_wrap[32] ? x_half : x_wrap[31:0]);
 
       // only the part of y F0 above bit 32 enters the term
       /* verilator lint_off UNUSEDSIGNAL */
@@ -286,15 +291,20 @@ module sm_bconv_in #(
       wire [V_W-1:0] base_hi = f4_first_reg ? {V_W{1'b0}} : s_hi;
       wire [V_W-1:0] base_carry = f4_first_reg ? {V_W{1'b0}} : carry;
       wire [FRAC_W:0] lo_sum = {1'b0, base_lo} + {1'b0, term[FRAC_W-1:0]};
-      wire [V_W-1:0] hi_sum = base_hi + {{(V_W - (TERM_W - FRAC_W)) {1'b0}}, term[TERM_W-1:FRAC_W]} +
-                              base_carry;
+      // zero-extended views, cut to the bits each use needs
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [TERM_W+V_W-1:0] term_ext = {{V_W{1'b0}}, term};
+      wire [32+TAG_W-1:0] tag_ext = {32'd0, mm_tag[lane*TAG_W+:TAG_W]};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [V_W-1:0] term_int = ROTATION ? {V_W{1'b0}} : term_ext[FRAC_W+:V_W];
+      wire [V_W-1:0] hi_sum = base_hi + term_int + base_carry;
 
       always @(posedge clk) begin
         i1_u_reg[lane*32+:32] <= u;
       end
 
       sm_modmul #(
-          .TAG_W(32)
+          .TAG_W(TAG_W)
       ) u_pre (
           .clk      (clk),
           .rst_n    (mm_rst_n),
@@ -304,15 +314,15 @@ module sm_bconv_in #(
           .in_b     (i1_pre_reg),
           .in_p     (i1_p_reg),
           .in_mu    (i1_mu_reg),
-          .in_tag   (i1_u_reg[lane*32+:32]),
+          .in_tag   (i1_u_reg[lane*32+:TAG_W]),
           .out_valid(mm_valid[lane]),
           .out_r    (mm_r[lane*32+:32]),
-          .out_tag  (mm_tag[lane*32+:32])
+          .out_tag  (mm_tag[lane*TAG_W+:TAG_W])
       );
 
       // SCALE_A takes its inputs as they are
       always @(posedge clk) begin
-        y_reg[lane*32+:32] <= cfg_raw ? mm_tag[lane*32+:32] : mm_r[lane*32+:32];
+        y_reg[lane*32+:32] <= raw ? tag_ext[31:0] : mm_r[lane*32+:32];
       end
 
       // term = floor(y F / 2^32) from three 32 x 32 products

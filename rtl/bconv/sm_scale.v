@@ -2,14 +2,16 @@
 // output primes 2k and 2k + 1, adds the overflow correction v (y - C_m), or
 // the scale rounding r for SCALE_A, and reduces them mod y in two reducers.
 // The per-output constants, including e = 2^62 mod y, are set up while the
-// conversion block is loaded.
+// conversion block is loaded. The rotation build has no SCALE_A, so it leaves
+// out the path that adds r.
 module sm_scale #(
     parameter LANES = 4,
     parameter PES = 17,
     parameter M_W = 5,
     parameter CNT_W = 5,
     parameter V_W = 36,
-    parameter V_SMALL_W = 5
+    parameter V_SMALL_W = 5,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -179,7 +181,8 @@ module sm_scale #(
           .LANES    (LANES),
           .CNT_W    (CNT_W),
           .V_W      (V_W),
-          .V_SMALL_W(V_SMALL_W)
+          .V_SMALL_W(V_SMALL_W),
+          .ROTATION (ROTATION)
       ) u_red (
           .clk         (clk),
           .rst_n       (rst_n),

@@ -7,7 +7,8 @@ module sm_scale_red #(
     parameter LANES = 4,
     parameter CNT_W = 5,
     parameter V_W = 36,
-    parameter V_SMALL_W = 5
+    parameter V_SMALL_W = 5,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -32,7 +33,7 @@ module sm_scale_red #(
   localparam ACC_W = CNT_W + 62;
   localparam HALF_W = 31;
   localparam FOLD_W = 62;
-  localparam CORR_W = V_W + 1;
+  localparam CORR_W = V_SMALL_W + 32;
   localparam TOP_W = CNT_W + 32;
   localparam R_W = 34;
   localparam D_W = 30;
@@ -102,7 +103,7 @@ module sm_scale_red #(
       wire [MID_W-1:0] mid = acc[61:31] * in_d;
       wire [TOP_W-1:0] top = acc[ACC_W-1:62] * in_e;
       wire [CORR_W-1:0] corr_mul = v[V_SMALL_W-1:0] * in_y_minus_c;
-      wire [CORR_W-1:0] corr = cfg_raw ? {1'b0, v} : corr_mul;
+      wire [CORR_W-1:0] corr = (!ROTATION && cfg_raw) ? {{(CORR_W - V_W) {1'b0}}, v} : corr_mul;
 
       wire [FOLD_W-1:0] fold = s1_mid_reg[lane*FOLD_W+:FOLD_W] +
                                {{(FOLD_W - TOP_W) {1'b0}}, s1_top_reg[lane*TOP_W+:TOP_W]} +

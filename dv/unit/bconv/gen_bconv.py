@@ -401,24 +401,43 @@ def build(name, l, k, dnum, rng, aborts, logn=12, short=False, extra_dnums=()):
         for dg, mb, d in zip(dgs, mbs, picks):
             if short and d > 0:
                 continue
-            dprimes = [qp[i] for i in dg]
-            dbig = prod(dprimes)
-            vals = [rng.randrange(dbig) for _ in range(N)]
-            vals[:3] = [0, dbig - 1, dbig // 2]
-            inputs = residues(vals, dprimes)
-            pre, frac, cm, mm = mb[1]
-            outp = qp + ppx
-            outs = transpose([convert([inputs[j][c] for j in range(len(dg))], dprimes, outp,
-                                      pre, frac, cm, mm, False) for c in range(N)])
-            for c in range(N):
-                for pos, i in enumerate(dg):
-                    assert outs[i][c] == inputs[pos][c]
-                if (abs(2 * vals[c] - dbig) << 55) > dbig:
-                    centered = vals[c] - dbig if vals[c] > dbig // 2 else vals[c]
-                    assert [outs[m][c] for m in range(len(outp))] == [centered % p for p in outp]
-            sc.add_pass(KIND_MODUP, d, dirx, inputs, outs)
+            modup_pass(sc, rng, qp, ppx, dg, mb[1], d, dirx)
 
-    # PCONV in floor mode after adding HALF_P, with zero residues
+    pconv_pass(sc, rng, qp, pp, blocks["pconv"][1], dirs[2])
+
+    # an aborted pass, then the same pass again; mode 1 and 2 abort while a
+    # tile read or a tile write is held against a busy bank
+    for cycles, mode in aborts:
+        sc.repeat_pass(lift_pass, abort=cycles, mode=mode)
+        sc.repeat_pass(lift_pass)
+    return sc
+
+
+def modup_pass(sc, rng, qp, pp, dg, consts, d, dirbase):
+    """MODUP of digit d (q entries dg) to q and P."""
+    dprimes = [qp[i] for i in dg]
+    dbig = prod(dprimes)
+    vals = [rng.randrange(dbig) for _ in range(N)]
+    vals[:3] = [0, dbig - 1, dbig // 2]
+    inputs = residues(vals, dprimes)
+    pre, frac, cm, mm = consts
+    outp = qp + pp
+    outs = transpose([convert([inputs[j][c] for j in range(len(dg))], dprimes, outp,
+                              pre, frac, cm, mm, False) for c in range(N)])
+    for c in range(N):
+        for pos, i in enumerate(dg):
+            assert outs[i][c] == inputs[pos][c]
+        if (abs(2 * vals[c] - dbig) << 55) > dbig:
+            centered = vals[c] - dbig if vals[c] > dbig // 2 else vals[c]
+            assert [outs[m][c] for m in range(len(outp))] == [centered % p for p in outp]
+    return sc.add_pass(KIND_MODUP, d, dirbase, inputs, outs)
+
+
+def pconv_pass(sc, rng, qp, pp, consts, dirbase):
+    """PCONV in floor mode after adding HALF_P, with zero residues."""
+    l = len(qp)
+    alpha = len(pp)
+    pbig = prod(pp)
     acc = [[rng.randrange(p) for _ in range(N)] for p in pp]
     for c in range(0, N, 97):
         for j in range(alpha):
@@ -432,7 +451,7 @@ def build(name, l, k, dnum, rng, aborts, logn=12, short=False, extra_dnums=()):
     for c in range(13, N, 211):
         for j, p in enumerate(pp):
             acc[j][c] = (c % 5 + 1 - (pbig // 2) % p) % p
-    pre, frac, cm, mm = blocks["pconv"][1]
+    pre, frac, cm, mm = consts
     half = [(pbig // 2) % p for p in pp]
     outs = transpose([convert([(acc[j][c] + half[j]) % pp[j] for j in range(alpha)], pp, qp,
                               pre, frac, cm, mm, True) for c in range(N)])
@@ -443,14 +462,62 @@ def build(name, l, k, dnum, rng, aborts, logn=12, short=False, extra_dnums=()):
         if got != [yv % q for q in qp]:
             assert (yv << 50) < pbig and got == [(yv + pbig) % q for q in qp], c
             near_zero += 1
-    sc.notes.append(f"PCONV: {near_zero} coefficients near zero took y + P")
-    sc.add_pass(KIND_PCONV, 0, dirs[2], acc, outs)
+    sc.notes.append(f"PCONV {l} from {alpha}: {near_zero} coefficients near zero took y + P")
+    return sc.add_pass(KIND_PCONV, 0, dirbase, acc, outs)
 
-    # an aborted pass, then the same pass again; mode 1 and 2 abort while a
-    # tile read or a tile write is held against a busy bank
+
+def build_rotation(name, l, dnums, rng, aborts, logn=12):
+    """The column passes of the rotation engine: MODUP of every digit and PCONV,
+    for each digit count, and then a LIFT, which the rotation build leaves out."""
+    set_logn(logn)
+    sc = Scenario(name, rng)
+    highs = primes_high(24)
+    lows = primes_low(24)
+    qp = (highs[:(l + 1) // 2] + lows[:l // 2])[:l]
+    pool = highs[12:20]
+    assert not set(qp) & set(pool)
+    qe = list(range(l))
+    for e, p in zip(qe, qp):
+        sc.table[e] = (p, (1 << 62) // p, 0)
+    next_entry = l
+    dbase = 0
+    first_modup = None
+    for dnum in dnums:
+        # every digit count has a P of its own, so its HALF_P gets its own entries
+        alpha = -(-l // dnum)
+        pp = pool[:alpha]
+        pe = list(range(next_entry, next_entry + alpha))
+        next_entry += alpha
+        assert next_entry <= TABLE_ENTRIES
+        pbig = prod(pp)
+        for e, p in zip(pe, pp):
+            sc.table[e] = (p, (1 << 62) // p, (pbig // 2) % p)
+
+        def cblock(ine, oute):
+            inp = [sc.table[e][0] for e in ine]
+            outp = [sc.table[e][0] for e in oute]
+            consts = conv_block(inp, outp)
+            return sc.add_block(block_words(ine, oute, *consts)), consts
+
+        digits = digits_of(l, dnum)
+        pconv = cblock(pe, qe)
+        modup = [cblock([qe[i] for i in dg], qe + pe) for dg in digits]
+        sc.add_dir(dbase, [0, 0, 0, pconv[0]] + [b[0] for b in modup])
+        for d, (dg, mb) in enumerate(zip(digits, modup)):
+            if first_modup is None:
+                first_modup = len(sc.passes)
+            modup_pass(sc, rng, qp, pp, dg, mb[1], d, dbase)
+        pconv_pass(sc, rng, qp, pp, pconv[1], dbase)
+        dbase += 16
+
+    # The left-out kind must complete without traffic, so its pass gets empty
+    # address windows and no output to compare.
+    addr = sc.alloc(0)
+    sc.passes.append((KIND_LIFT, 0, 0, LOGN, addr, addr, 0, 0, 0, 0))
+
     for cycles, mode in aborts:
-        sc.repeat_pass(lift_pass, abort=cycles, mode=mode)
-        sc.repeat_pass(lift_pass)
+        sc.repeat_pass(first_modup, abort=cycles, mode=mode)
+        sc.repeat_pass(first_modup)
     return sc
 
 
@@ -467,6 +534,9 @@ def main():
     if args.large:
         build("l8n14", 8, 10, 2, rng, [], logn=14, short=True).write(
             os.path.join(args.outdir, "l8n14"))
+        build_rotation("rot", 8, (1, 2, 3), rng, [(2000, 2)]).write(os.path.join(args.outdir, "rot"))
+        build_rotation("rot_l2", 2, (1, 2), rng, [(800, 1)]).write(
+            os.path.join(args.outdir, "rot_l2"))
 
 
 if __name__ == "__main__":

@@ -81,6 +81,12 @@ if [ "$MODE" != quick ]; then
   build b8 -GBUTTERFLIES=8 -GLOGN_MAX=12
   run b8 l1 4 +tin=60 +tout=50
   run b8 l8 5
+  # rotation builds: MODUP and PCONV at l = 8 and at the layout size
+  build rot -GROTATION=1
+  run rot rot 12
+  run rot rot 13 $RATE
+  build rot_l2 -GROTATION=1 -GBUTTERFLIES=4 -GLOGN_MAX=12 -GL_MAX=2
+  run rot_l2 rot_l2 14 +tin=70 +tout=60
 fi
 
 [ "$MODE" != quick ] && grep -h "^RATE" "$BUILD"/run_b16_*_11.log

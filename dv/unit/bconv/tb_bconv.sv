@@ -6,6 +6,7 @@ module tb_bconv;
   parameter L_MAX = 8;
   parameter BUTTERFLIES = 16;
   parameter AXI_ADDR_W = 40;
+  parameter ROTATION = 0;
 
   localparam WIDX_W = LOGN_MAX - 3;
   localparam SLOT_WORDS = 1 << WIDX_W;
@@ -81,7 +82,8 @@ module tb_bconv;
     .LOGN_MAX   (LOGN_MAX),
     .L_MAX      (L_MAX),
     .BUTTERFLIES(BUTTERFLIES),
-    .AXI_ADDR_W (AXI_ADDR_W)
+    .AXI_ADDR_W (AXI_ADDR_W),
+    .ROTATION   (ROTATION)
   ) dut (
     .clk           (clk),
     .rst_n         (rst_n),
