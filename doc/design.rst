@@ -963,6 +963,38 @@ hold its request. The feed and the writer FIFO are cleared in the cycle of that
 grant. ``idle`` rises when no scratchpad request is up and the reads in flight
 on port 6 have returned, at most five cycles after the last grant.
 
+Rotation build
+~~~~~~~~~~~~~~
+
+The rotation engine builds sm_bconv and sm_scale with ``ROTATION = 1``, and
+the default of 0 gives the converter described above. The rotation engine only
+runs MODUP and PCONV, so the build leaves out what LIFT, SCALE_A and SCALE_B
+need:
+
+=========================== =============== ================
+Resource                    Default build   ``ROTATION = 1``
+=========================== =============== ================
+Elements                    ``2 L_MAX + 1`` ``2 L_MAX``
+Constants per element       ``2 L_MAX``     ``L_MAX``
+Inputs                      ``2 L_MAX``     ``L_MAX``
+Estimate v per lane         36 bits         5 bits
+Raw inputs and r of SCALE_A yes             no
+=========================== =============== ================
+
+MODUP still writes all ``l + alpha`` limbs of a digit, its own primes
+included, so the elements must cover ``2 L_MAX`` outputs. At l = 8 and dnum = 1
+a digit has eight primes, and its MODUP converts 8 inputs to 16 outputs. PCONV
+converts alpha P limbs to l outputs. Both have at most ``L_MAX`` inputs, whose
+terms ``y_j F_j / 2^32`` are below ``2^64``, so S has an integer part below n
+and v fits five bits. Only SCALE_A, whose terms reach ``x_i 2^64``, needs the
+36 bits.
+
+A pass of a kind that the build leaves out (LIFT, SCALE_A, SCALE_B, or the
+unused codes 5 to 7) is accepted and raises ``pass_done`` in the next cycle. It
+reads no constant, moves no tile and writes nothing, so its output limbs keep
+what they held. The rotation sequencer never issues such a pass, and the
+checker of sm_bconv asserts that it ends this way.
+
 DMA (sm_dma)
 ------------
 
