@@ -15,4 +15,5 @@ rtl/cmd/sm_cmd_ring_model_chk.sv
 rtl/cmd/sm_cmd_ring_chk.sv
 rtl/common/sm_modred_chk.sv
 rtl/common/sm_modred_top_chk.sv
+rtl/common/sm_ram_1r1w_chk.sv
 rtl/common/sm_ram_fifo_chk.sv

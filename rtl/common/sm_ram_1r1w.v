@@ -1,7 +1,8 @@
 // Two-port RAM wrapper, one write port and one read port on the same clock.
 // Read data appears the cycle after the read and is only defined in that
 // cycle. A read of the address being written in the same cycle returns
-// undefined data, and clients must not issue one.
+// undefined data on the macros, so clients must not issue one, and
+// sm_ram_1r1w_chk asserts that none does.
 // With SM_ASAP7_MACROS defined, synthesis builds the array from ASAP7
 // fakeregfile macros, tiled in width and depth, with the macro kind of the
 // smallest total area. Their write masks are tied to all ones.
@@ -198,11 +199,7 @@ module sm_ram_1r1w #(
 
   always @(posedge clk) begin
     if (re) begin
-      if (we && waddr == raddr) begin
-        rdata <= {WIDTH{1'bx}};
-      end else begin
-        rdata <= mem_reg[raddr];
-      end
+      rdata <= mem_reg[raddr];
     end
   end
 

@@ -3,23 +3,19 @@ module sm_ram_fifo_chk #(
     parameter WIDTH = 8,
     parameter DEPTH_LOG2 = 5
 ) (
-    input                  clk,
-    input                  rst_n,
-    input                  in_valid,
-    input                  in_ready,
-    input [     WIDTH-1:0] in_data,
-    input                  out_valid,
-    input                  out_ready,
-    input [     WIDTH-1:0] out_data,
-    input [  DEPTH_LOG2:0] count,
-    input                  push,
-    input                  fetch,
-    input                  ram_empty,
-    input [           1:0] pending,
-    input                  head_valid,
-    input                  tail_valid,
-    input [DEPTH_LOG2-1:0] waddr,
-    input [DEPTH_LOG2-1:0] raddr
+    input                clk,
+    input                rst_n,
+    input                in_valid,
+    input                in_ready,
+    input [   WIDTH-1:0] in_data,
+    input                out_valid,
+    input                out_ready,
+    input [   WIDTH-1:0] out_data,
+    input [DEPTH_LOG2:0] count,
+    input                ram_empty,
+    input [         1:0] pending,
+    input                head_valid,
+    input                tail_valid
 );
 
   localparam DEPTH = 1 << DEPTH_LOG2;
@@ -64,10 +60,6 @@ module sm_ram_fifo_chk #(
   a_topped_up :
   assert property (!ram_empty |-> 32'(pending) + 32'(out_valid && out_ready) == 2);
 
-  // RAM ports
-  a_ram_collision :
-  assert property (push && fetch |-> waddr != raddr);
-
   c_full :
   cover property (!in_ready);
   c_two_arrive :
@@ -88,12 +80,8 @@ bind sm_ram_fifo sm_ram_fifo_chk #(
     .out_ready (out_ready),
     .out_data  (out_data),
     .count     (count),
-    .push      (push),
-    .fetch     (fetch),
     .ram_empty (ram_empty),
     .pending   (pending),
     .head_valid(head_valid_reg),
-    .tail_valid(tail_valid_reg),
-    .waddr     (wr_ptr_reg[DEPTH_LOG2-1:0]),
-    .raddr     (rd_ptr_reg[DEPTH_LOG2-1:0])
+    .tail_valid(tail_valid_reg)
 );

@@ -11,7 +11,7 @@ if ! verilator --binary --timing --assert -j 2 -Wno-fatal -DSM_ASAP7_MACROS \
   --top-module tb_ram_map --Mdir "$build/obj" -o tb_ram_map \
   "$root/rtl/common/sm_ram_sp.v" "$root/rtl/common/sm_ram_1r1w.v" \
   "$root/rtl/common/sm_fifo.v" "$root/rtl/common/sm_ram_fifo.v" \
-  "$root/rtl/common/sm_ram_fifo_chk.sv" \
+  "$root/rtl/common/sm_ram_1r1w_chk.sv" "$root/rtl/common/sm_ram_fifo_chk.sv" \
   "$root/syn/ram/fakeram_models.v" \
   "$root/syn/ram/tb_ram_map.sv" > "$build/build.log" 2>&1; then
   tail -30 "$build/build.log"

@@ -10,7 +10,7 @@ RTL=$ROOT/rtl
 MODE=${1:-full}
 
 SOURCES="$RTL/common/sm_modmul.v $RTL/common/sm_modred.v $RTL/common/sm_fifo.v $RTL/common/sm_ram_1r1w.v $RTL/common/sm_ram_fifo.v $(sed -e "s|^|$ROOT/|" "$RTL/bconv/sm_bconv.f")"
-CHECKERS="$RTL/bconv/sm_bconv_chk.sv $RTL/common/sm_ram_fifo_chk.sv $RTL/common/sm_modred_chk.sv $RTL/common/sm_modred_all_chk.sv"
+CHECKERS="$RTL/bconv/sm_bconv_chk.sv $RTL/common/sm_ram_1r1w_chk.sv $RTL/common/sm_ram_fifo_chk.sv $RTL/common/sm_modred_chk.sv $RTL/common/sm_modred_all_chk.sv"
 
 mkdir -p "$BUILD"
 if [ "$MODE" = quick ]; then
