@@ -989,6 +989,12 @@ terms ``y_j F_j / 2^32`` are below ``2^64``, so S has an integer part below n
 and v fits five bits. Only SCALE_A, whose terms reach ``x_i 2^64``, needs the
 36 bits.
 
+At the layout build (``BUTTERFLIES = 4``, ``LOGN_MAX = 12``, ``L_MAX = 2``),
+sm_bconv has 195,736 cells with ``ROTATION = 1`` against 226,513 with 0
+(``syn/run_synth.sh -t sm_bconv -G BUTTERFLIES=4 -G LOGN_MAX=12 -G L_MAX=2
+-G ROTATION=1 -a``, and the same with 0). The input stage loses most, from
+74,125 cells to 62,261.
+
 A pass of a kind that the build leaves out (LIFT, SCALE_A, SCALE_B, or the
 unused codes 5 to 7) is accepted and raises ``pass_done`` in the next cycle. It
 reads no constant, moves no tile and writes nothing, so its output limbs keep
