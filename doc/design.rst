@@ -893,10 +893,11 @@ constants of both outputs (one cycle), and runs two ``sm_scale_red`` reducers
 of five stages. ``sm_bconv_wr`` keeps the slices that do not end a word per
 output, pushes completed words of outputs 2k and 2k + 1 together into a
 32-entry FIFO, and writes them one at a time to word ``(m N/256) + w`` of the
-output tile buffer. The feed only starts a group that completes words when the
-FIFO has ``ceil(n'/2)`` free entries. These credits must cover the loop from a
-group start through the pipeline to the FIFO pop, about 40 cycles, during which
-a pass with ``ceil(n'/2)`` equal to the steps (MODUP with a digit of 4 at
+output tile buffer. The FIFO keeps its entries in register-file macros
+through ``sm_ram_fifo``, whose outputs behave as those of a FIFO in flops. The
+feed only starts a group that completes words when the FIFO has ``ceil(n'/2)``
+free entries. These credits must cover the loop from a group start through the
+pipeline to the FIFO pop, about 40 cycles, during which a pass with ``ceil(n'/2)`` equal to the steps (MODUP with a digit of 4 at
 l = 8) keeps port 7 busy every cycle. With 16 entries that pass ran at 77 % of
 its ideal rate.
 
@@ -961,6 +962,44 @@ bank stays up unchanged until it is granted, because a scratchpad client must
 hold its request. The feed and the writer FIFO are cleared in the cycle of that
 grant. ``idle`` rises when no scratchpad request is up and the reads in flight
 on port 6 have returned, at most five cycles after the last grant.
+
+Rotation build
+~~~~~~~~~~~~~~
+
+The rotation engine builds sm_bconv and sm_scale with ``ROTATION = 1``, and
+the default of 0 gives the converter described above. The rotation engine only
+runs MODUP and PCONV, so the build leaves out what LIFT, SCALE_A and SCALE_B
+need:
+
+=========================== =============== ================
+Resource                    Default build   ``ROTATION = 1``
+=========================== =============== ================
+Elements                    ``2 L_MAX + 1`` ``2 L_MAX``
+Constants per element       ``2 L_MAX``     ``L_MAX``
+Inputs                      ``2 L_MAX``     ``L_MAX``
+Estimate v per lane         36 bits         5 bits
+Raw inputs and r of SCALE_A yes             no
+=========================== =============== ================
+
+MODUP still writes all ``l + alpha`` limbs of a digit, its own primes
+included, so the elements must cover ``2 L_MAX`` outputs. At l = 8 and dnum = 1
+a digit has eight primes, and its MODUP converts 8 inputs to 16 outputs. PCONV
+converts alpha P limbs to l outputs. Both have at most ``L_MAX`` inputs, whose
+terms ``y_j F_j / 2^32`` are below ``2^64``, so S has an integer part below n
+and v fits five bits. Only SCALE_A, whose terms reach ``x_i 2^64``, needs the
+36 bits.
+
+At the layout build (``BUTTERFLIES = 4``, ``LOGN_MAX = 12``, ``L_MAX = 2``),
+sm_bconv has 195,736 cells with ``ROTATION = 1`` against 226,513 with 0
+(``syn/run_synth.sh -t sm_bconv -G BUTTERFLIES=4 -G LOGN_MAX=12 -G L_MAX=2
+-G ROTATION=1 -a``, and the same with 0). The input stage loses most, from
+74,125 cells to 62,261.
+
+A pass of a kind that the build leaves out (LIFT, SCALE_A, SCALE_B, or the
+unused codes 5 to 7) is accepted and raises ``pass_done`` in the next cycle. It
+reads no constant, moves no tile and writes nothing, so its output limbs keep
+what they held. The rotation sequencer never issues such a pass, and the
+checker of sm_bconv asserts that it ends this way.
 
 DMA (sm_dma)
 ------------
@@ -1175,6 +1214,9 @@ with one array per prime field, and the constant RAM in an ``sm_ram_sp`` of
 HALF_P, and port B (sm_bconv) p, mu and HALF_P, both registered one cycle after
 the entry. The constant RAM registers the sm_bconv request before the macro,
 which gives the two-cycle latency, and gives that port priority over the host.
+The prime table stays in flops, because it is read at three independent
+entries in a cycle (both ports and the host read, which sm_cmd takes in its
+decode cycle).
 
 ``sm_cmd_ring`` runs the rings with the state machine below. A command
 passes through every state from ``S_CLEAR`` to ``S_WRITE_WAIT`` in order, and a
