@@ -41,6 +41,8 @@ COMMON_TESTS = {
     "sm_modmul.v": "ntt",
     "sm_modred.v": "ntt",
     "sm_ram_sp.v": "spad",
+    "sm_ram_1r1w.v": "bconv",
+    "sm_ram_fifo.v": "bconv",
 }
 
 # ---------------------------------------------------------------------------
