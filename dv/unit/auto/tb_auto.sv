@@ -299,7 +299,14 @@ module tb_auto;
   endfunction
 
   // pass monitor
+  logic in_reset = 1'b1;
+
   always @(posedge clk) begin
+    if (rst_n && in_reset) begin
+      if (!idle) fail("not idle in the first cycle after reset");
+      else passed++;
+    end
+    in_reset <= !rst_n;
     if (rst_n) begin
       int slot;
       int word;
@@ -652,10 +659,6 @@ module tb_auto;
     restore(info);
     prepare(info, 1'b0);
     rst_n = 1'b1;
-    @(posedge clk);
-    if (!idle) fail("not idle in the first cycle after reset");
-    else passed++;
-    @(negedge clk);
     offer(info);
   endtask
 
@@ -798,9 +801,7 @@ module tb_auto;
     galois_logn = '0;
     clock(5);
     rst_n = 1'b1;
-    @(posedge clk);
-    if (!idle) fail("not idle in the first cycle after reset");
-    @(negedge clk);
+    clock(1);
 
     run_galois(galois_count);
     $display("Galois: %0d cases, latency %0d cycles at most, %0.1f on average", galois_count,
