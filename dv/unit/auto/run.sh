@@ -11,8 +11,14 @@ mkdir -p "$build"
 
 # LOGN_MAX:SEED:VECTOR OPTIONS
 case $mode in
-  quick) runs="14:1:" ;;
-  long) runs="14:1:--long 14:2:--long 14:3: 13:4:--long 12:5:" ;;
+  quick)
+    runs="14:1:"
+    limit=300
+    ;;
+  long)
+    runs="14:1:--long 14:2:--long 14:3: 13:4:--long 12:5:"
+    limit=1800
+    ;;
   *)
     echo "unknown mode $mode"
     echo "0 passed, 1 failed"
@@ -20,13 +26,24 @@ case $mode in
     ;;
 esac
 
+# read_list FILE ARRAY: files relative to the repository, +incdir+ as -I
+read_list() {
+  local -n list=$2
+  local line
+  [ -f "$1" ] || return
+  while read -r line; do
+    case $line in
+      '' | '#'* | '//'*) ;;
+      +incdir+*) list+=("-I$root/${line#+incdir+}") ;;
+      [-+]*) list+=("$line") ;;
+      *) list+=("$root/$line") ;;
+    esac
+  done < "$1"
+}
+
 # RTL list, then the shared modules and the Galois unit if the list leaves them out
 sources=()
-if [ -f "$root/rtl/auto/sm_auto.f" ]; then
-  while read -r file; do
-    [ -n "$file" ] && sources+=("$root/$file")
-  done < <(grep -v '^\s*#' "$root/rtl/auto/sm_auto.f")
-fi
+read_list "$root/rtl/auto/sm_auto.f" sources
 for file in "$root"/rtl/common/*.v "$root/rtl/auto/sm_auto_galois.v"; do
   case " ${sources[*]} " in
     *" $file "*) ;;
@@ -34,11 +51,7 @@ for file in "$root"/rtl/common/*.v "$root/rtl/auto/sm_auto_galois.v"; do
   esac
 done
 checkers=()
-if [ -f "$root/rtl/auto/sm_auto_chk.f" ]; then
-  while read -r file; do
-    [ -n "$file" ] && checkers+=("$root/$file")
-  done < <(grep -v '^\s*#' "$root/rtl/auto/sm_auto_chk.f")
-fi
+read_list "$root/rtl/auto/sm_auto_chk.f" checkers
 
 passed=0
 failed=0
@@ -79,11 +92,17 @@ for run in $runs; do
   log=$dir/seed$seed.log
   extra=""
   [ "$mode" = long ] && extra=+keep_going
-  "$dir/sim" +seed="$seed" +vectors="$vectors" $extra \
+  # a hang inside one time step never reaches the cycle watchdog
+  timeout "$limit" stdbuf -oL "$dir/sim" +seed="$seed" +vectors="$vectors" $extra \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$dir/seed$seed.cov.dat" > "$log" 2>&1
   status=$?
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
+  if [ $status -eq 124 ]; then
+    echo "LOGN_MAX=$logn_max seed $seed: stopped after $limit s, see $log"
+    failed=$((failed + 1))
+    continue
+  fi
   if [ -z "$line" ]; then
     echo "LOGN_MAX=$logn_max seed $seed: no result (exit $status), see $log"
     grep -m 5 -E 'FAIL|Assertion|%Error' "$log"

@@ -300,6 +300,8 @@ module tb_auto;
 
   // pass monitor
   logic in_reset = 1'b1;
+  longint progress = 0;
+  bit trace = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && in_reset) begin
@@ -319,6 +321,7 @@ module tb_auto;
         end else begin
           offered.accepted = cycle;
           outstanding.push_back(offered);
+          if (trace) $display("cycle %0d: accepted %s", cycle, describe(offered));
           accept_count++;
           last_progress = cycle;
         end
@@ -376,6 +379,7 @@ module tb_auto;
           bad  = 0;
           info = outstanding.pop_front();
           done_count++;
+          if (trace) $display("cycle %0d: done %s", cycle, describe(info));
           if (info.writes != info.words || info.reads != info.words)
             fail($sformatf("%s done after %0d reads and %0d writes of %0d words", describe(info),
                            info.reads, info.writes, info.words));
@@ -481,6 +485,12 @@ module tb_auto;
         fail($sformatf("no Galois done within %0d cycles", GALOIS_LIMIT));
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (progress != 0 && cycle % progress == 0)
+      $display("cycle %0d: %0d passes done, %0d Galois cases done", cycle, done_count,
+               galois_done_count);
   end
 
   // drivers, on the falling edge
@@ -767,6 +777,8 @@ module tb_auto;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
     keep_going = $test$plusargs("keep_going");
+    void'($value$plusargs("progress=%d", progress));
+    trace = $test$plusargs("trace");
     rng = seed * 64'h9E3779B97F4A7C15 + 64'd31337;
     for (int k = 0; k < 8; k++) void'(rnd());
     spad.seed(seed);
