@@ -93,7 +93,7 @@ for run in $runs; do
   extra=""
   [ "$mode" = long ] && extra=+keep_going
   # a hang inside one time step never reaches the cycle watchdog
-  timeout "$limit" stdbuf -oL "$dir/sim" +seed="$seed" +vectors="$vectors" $extra \
+  timeout "$limit" stdbuf -oL "$dir/sim" +seed="$seed" +vectors="$vectors" +progress=1000000 $extra \
     +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$dir/seed$seed.cov.dat" > "$log" 2>&1
   status=$?

@@ -794,6 +794,9 @@ module tb_auto;
       $finish;
     end
 
+    $display("seed %0d LOGN_MAX %0d: %0d passes, %0d Galois cases", seed, LOGN_MAX, passes,
+             galois_count);
+
     // scratchpad starts with random words, so that untouched words are checked too
     for (int s = 0; s < SLOTS; s++) begin
       for (int w = 0; w < SLOT_WORDS; w++) begin
