@@ -18,8 +18,8 @@ module tb_auto;
   localparam int STALL_LIMIT = 20000;
   localparam int IDLE_LIMIT = 2000;
   localparam int GALOIS_LIMIT = 20000;
-  // The architecture budgets 66 k cycles for 16 limbs at N = 2^14 with one
-  // buffer, which is N/4 per pass and about 30 cycles more.
+  // A pass with one buffer takes N/4 cycles, and 16 limbs at N = 2^14 must fit
+  // in 66 k cycles, which leaves about 30 cycles of overhead per pass.
   localparam int RATE_SLACK = 32;
 
   // pass fields, flags and cases written by gen_vectors.py
