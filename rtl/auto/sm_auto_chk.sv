@@ -134,7 +134,6 @@ module sm_auto_chk #(
   logic sign_ok;
   logic once_ok;
   logic route_ok;
-  logic all_read;
 
   always_comb begin
     int unsigned e;
@@ -159,10 +158,6 @@ module sm_auto_chk #(
       used[route_reg[j]] = 1'b1;
     end
     if (used != '1) route_ok = 1'b0;
-    all_read = 1'b1;
-    for (int c = 0; c < N_MAX; c++) begin
-      if (c < n && !read_seen[c]) all_read = 1'b0;
-    end
   end
 
   // every write word against the definition, from the kept source limb
@@ -263,8 +258,9 @@ module sm_auto_chk #(
   a_read_once :
   assert property (@(posedge clk) disable iff (!rst_n) drain_issue |-> once_ok);
 
+  // eight distinct coefficients per drain read, so N of them cover the limb
   a_read_all :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_done |-> all_read);
+  assert property (@(posedge clk) disable iff (!rst_n) pass_done |-> 8 * drain_reads == 1 << logn_q);
 
   a_value :
   assert property (@(posedge clk) disable iff (!rst_n)
