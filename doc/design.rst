@@ -1244,3 +1244,174 @@ the time against the butterfly bound. sm_ntt is busy for 1,622,376 cycles,
 which is 222 passes of 7,308 cycles (126 for the tensor loop and 96 for key
 switching). The stage bubbles cost 31,080 of these cycles over the bound. The
 rest of the gap is the time sm_ntt waits for work.
+
+Automorphism (sm_auto)
+----------------------
+
+sm_auto runs the AUTO limb pass of the rotation engine. It reads one q limb
+from a scratchpad slot and writes sigma_g of it to another slot. The map is
+given under Automorphism in the rotation engine interface specification. The
+pass carries h = g^-1 mod 2N, which ``sm_auto_galois`` computes once per
+command.
+
+Fill and drain
+~~~~~~~~~~~~~~
+
+A pass runs in two phases on one scratchpad client port. In the fill we read
+the source slot in word order, one word per cycle, and write coefficient j of
+each returning word into lane RAM j at the word's index. When the last word
+has landed, the drain builds the output words in order, also one per cycle.
+
+Output word v holds the coefficients r = 8v + j. The source index of r is
+e = r h mod 2N, so its lane is e mod 8 = j h mod 8, and this is the same for
+every word of the pass. h is odd, so the eight output lanes of a word draw
+from eight different lane RAMs. A drain cycle therefore reads every lane RAM
+exactly once, each at its own address, routes lane RAM (j h mod 8) to output
+lane j, and negates where e >= N. Each lane RAM has its own source index
+register, which moves by 8h mod 2N per output word. The address is bits 3 and
+up of the index below N, and bit log2 N gives the sign, so no multiplier is
+needed. Negation gives p - x, except that a zero stays zero.
+
+For example, at N = 2^12 and g = 5 we have h = 3277, and output lane j reads
+lane RAM 5j mod 8. Word 1 of the output takes these source coefficients:
+
+==== ===== ===== ================== ============
+r    e     Sign  Source (RAM, row)  Output
+==== ===== ===== ================== ============
+8    1640  \+    lane 0, row 205    a[1640]
+9    4917  \-    lane 5, row 102    p - a[821]
+10   2     \+    lane 2, row 0      a[2]
+11   3279  \+    lane 7, row 409    a[3279]
+12   6556  \-    lane 4, row 307    p - a[2460]
+13   1641  \+    lane 1, row 205    a[1641]
+14   4918  \-    lane 6, row 102    p - a[822]
+15   3     \+    lane 3, row 0      a[3]
+==== ===== ===== ================== ============
+
+Each index register then moves on by 8h mod 2N = 1640.
+
+The per-lane set-up runs in the first eight cycles of the fill. Step j forms
+j h mod 2N with one adder, loads it into the index register of lane RAM
+(j h mod 8) and records that RAM as the source of output lane j. The set-up is
+hidden behind the fill at every supported size.
+
+Drain pipeline
+~~~~~~~~~~~~~~
+
+===== ==================================================================
+Cycle Drain of one output word
+===== ==================================================================
+0     Read all eight lane RAMs at their index registers, keep the signs
+1     Negate per lane RAM, route to the output lanes, push into the queue
+2+    Queue head to the request register, which holds it until granted
+===== ==================================================================
+
+The output queue has four entries. A drain read is issued only while the queue
+has room for it and for the word still in cycle 1, so the read decision never
+depends on ``sp_req_ready`` and the queue cannot overflow. Four entries cover
+the loop from a read to the pop that frees its place, so the drain writes one
+word per cycle under any pattern of ``sp_req_ready``. The fill reads need no
+such credit, because their data goes straight into the lane RAMs.
+
+Cycles per limb
+~~~~~~~~~~~~~~~
+
+The port carries N/8 reads and N/8 writes, so a limb takes N/4 cycles plus a
+fixed cost of about eight, which is the read latency, a cycle to close the
+fill and the three cycles from a drain read to its write request. With ``sp_req_ready`` always high a pass takes 4,104
+cycles from acceptance to ``pass_done`` at N = 2^14 and 1,032 at N = 2^12.
+
+We use a single buffer. A second one would let the fill of one limb overlap
+the drain of the previous limb in the RAMs, but both phases share the one
+scratchpad port, so the port would still need N/4 cycles per limb. The 16
+limbs of a ROTATE at N = 2^14 take about 66,000 cycles of sm_auto, beside
+sm_ntt.
+
+Pass contract
+~~~~~~~~~~~~~
+
+============ ================================================================
+Field        Meaning
+============ ================================================================
+``src_slot`` Slot read in the fill
+``dst_slot`` Slot written in the drain, which may equal ``src_slot``
+``logn``     log2 N, 12 to ``LOGN_MAX`` in the engine, down to 5 in the proof
+``p``        Prime of the limb, for the negation
+``h``        g^-1 mod 2N, odd and below 2N
+============ ================================================================
+
+sm_auto takes one pass at a time. Every read of a pass is granted before its
+first write, so the source slot may also be the destination. ``pass_done``
+is a one-cycle pulse in the cycle after the grant of the last write. A write
+is seen by every request granted in a later cycle, so any pass that sm_seq
+releases on ``pass_done`` reads the whole result. sm_seq counts AUTO as a
+reader of the source slot and a writer of the destination slot.
+
+On ``abort`` the pass is dropped at once. The state, the drain pipeline and
+the queue are cleared, and a request that is waiting for its grant is held
+until it is granted, as every scratchpad client must. ``idle`` rises when no
+request is held and the reads in flight have returned, at most four cycles
+after the last grant.
+
+Lane RAMs
+~~~~~~~~~
+
+The buffer is eight ``sm_ram_sp`` of ``2^(LOGN_MAX - 3)`` words of 32 bits,
+64 KiB at the default build. Each lane RAM is one ``fakeram7_2048x39`` macro
+on ASAP7, which the wrapper selects because it needs the fewest tiles. In the
+fill a lane RAM is written once per cycle and in the drain read once per
+cycle, so one port suffices.
+
+A unit synthesis of the default build
+(``syn/run_synth.sh -t sm_auto -f rtl/auto/sm_auto.f``) gives 14,389 cells,
+of which 1,032 flops sit in the output queue, and a worst setup slack of
+1,029 ps at the 2,780 ps clock, on a path from the ``abort`` input. The
+path from the lane RAM outputs through the negation and routing into the
+queue has 1,782 ps of slack.
+
+Galois element (sm_auto_galois)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sm_auto_galois`` turns the opcode and the GALOIS word of a command into g
+and h. CONJ takes 2N - 1 and GALOIS takes the word itself. ROTATE raises 5 to
+the step (N/2 + s for a negative step s) by left-to-right square-and-multiply,
+one exponent bit per cycle, where the multiplication by 5 is a shift and add.
+h comes from Newton steps ``h' = h (2 - g h)`` modulo 2^(LOGN_MAX + 1). They
+start from h = g, which is correct to three bits for any odd g because
+g^2 = 1 mod 8, and each step doubles the correct bits. Three steps cover the
+15 bits of the default build. One truncated ``(LOGN_MAX + 1)``-bit multiplier
+serves both loops. ``done`` comes 21 cycles after ``start`` for ROTATE and 7
+cycles after it for CONJ and GALOIS at the default build.
+
+Checks
+~~~~~~
+
+``sm_auto_chk`` keeps a copy of the source limb as it is read and checks every
+drain read and every written word against the definition. It also checks the
+lane routing, request holding, the full rate of both phases, one
+``pass_done`` per pass and ``idle`` after an abort. ``sm_auto_galois_chk``
+checks g against the opcode and that g h = 1 mod 2N.
+
+The proof ``auto_perm`` (``dv/formal/auto_perm``) takes sm_auto at N = 2^5
+with a free odd g, h = g^-1 mod 2N, free data, free backpressure and free
+aborts, and follows one source coefficient, chosen freely and fixed for the
+run. Task ``prove`` shows by k-induction of depth 4 that the drain reads that
+coefficient exactly once per pass, that every written word holds it where the
+definition puts it with the sign of the definition, that the reads and writes
+go to their slots in word order with every read before the first write, and
+that ``pass_done`` comes once, in the cycle after the last write is granted.
+Because the coefficient is free, this holds for every coefficient. Helper
+invariants on the unit's counters, index registers, lane RAMs, queue and
+request register make the induction close, and they are proven with the rest.
+Task ``cover`` reaches a pass that negates a nonzero coefficient in place with
+a stalled write, and a pass accepted after an abort, within 22 cycles. Tasks
+``galois`` and ``galois_n8`` show with PDR that ``sm_auto_galois`` gives the
+g of the definition and its inverse for every valid command at
+``LOGN_MAX`` = 5 and 8 and every log2 N from 3 up. The ``LOGN_MAX`` = 8 build
+is the smallest that runs two Newton steps.
+
+The same properties are in the checkers as concurrent SVA: ``a_read_once``,
+``a_read_all``, ``a_source_index``, ``a_source_sign``, ``a_value``,
+``a_read_order``, ``a_write_order`` and ``a_done_after_last_write`` of
+``sm_auto_chk``, and ``a_g``, ``a_h_inverse`` and ``a_done_bound`` of
+``sm_auto_galois_chk``.

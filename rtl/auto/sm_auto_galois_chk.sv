@@ -17,7 +17,11 @@ module sm_auto_galois_chk #(
   localparam [7:0] OP_CONJ = 8'd4;
   localparam [7:0] OP_GALOIS = 8'd5;
 
+  // power steps, Newton phases and the done register, with room to spare
+  localparam LATENCY = LOGN_MAX + 8;
+
   logic busy;
+  int   age;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -26,6 +30,11 @@ module sm_auto_galois_chk #(
       busy <= 1'b1;
     end else if (done) begin
       busy <= 1'b0;
+    end
+    if (!rst_n || start) begin
+      age <= 0;
+    end else if (busy) begin
+      age <= age + 1;
     end
   end
 
@@ -66,6 +75,9 @@ module sm_auto_galois_chk #(
 
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
+
+  a_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> age < LATENCY);
 
   a_g :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> 64'(g) == expected_g(
