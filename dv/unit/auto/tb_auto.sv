@@ -292,6 +292,9 @@ module tb_auto;
   int accept_count = 0;
   int done_count = 0;
   longint last_read_grant = -10;
+  longint last_grant = -10;
+  longint abort_rise = 0;
+  logic abort_seen = 1'b0;
   longint pass_cycles[int];
 
   function automatic bit uses(pass_t info, int slot);
@@ -329,6 +332,7 @@ module tb_auto;
 
       // scratchpad grants, each word of a pass read and written once
       if (sp_req_valid && sp_req_ready) begin
+        last_grant = cycle;
         slot  = int'(sp_req_slot);
         word  = int'(sp_req_word);
         owner = -1;
@@ -410,9 +414,15 @@ module tb_auto;
         end
       end
 
+      // idle at most four cycles after the abort or the last grant
       if (abort) begin
         foreach (outstanding[i]) outstanding[i].aborted = 1'b1;
+        if (!abort_seen) abort_rise = cycle;
+        if (!idle && cycle > (last_grant > abort_rise ? last_grant : abort_rise) + 4)
+          fail($sformatf("not idle %0d cycles into the abort, last grant in cycle %0d",
+                         cycle - abort_rise, last_grant));
       end
+      abort_seen <= abort;
 
       if (spad.errors != 0) begin
         failed += spad.errors;
@@ -459,6 +469,9 @@ module tb_auto;
           latency = cycle - galois_started;
           want_g = field(galois_case, 3);
           want_h = field(galois_case, 4);
+          if (LOGN_MAX == 14 && latency > (field(galois_case, 0) == OP_ROTATE ? 21 : 7))
+            fail($sformatf("Galois done %0d cycles after start for opcode %0d", latency,
+                           field(galois_case, 0)));
           galois_busy = 1'b0;
           galois_done_count++;
           last_progress = cycle;
