@@ -186,9 +186,11 @@ module sm_auto_chk #(
   a_no_done_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> !pass_done);
 
-  // one pass at a time, done exactly once, after its last write
+  // one pass at a time, done exactly once, after its last write; the next pass
+  // may be accepted in the cycle of the previous one's done
   a_accept_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> open_passes == 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> open_passes == 0 || (open_passes == 1 && pass_done));
 
   a_done_has_pass :
   assert property (@(posedge clk) disable iff (!rst_n) pass_done |-> open_passes == 1);

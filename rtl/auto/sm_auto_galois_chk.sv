@@ -49,8 +49,14 @@ module sm_auto_galois_chk #(
     if (op == OP_CONJ) return 2 * n - 1;
     if (op == OP_GALOIS) return 64'(word);
     e = word[31] ? n / 2 - 64'(magnitude) : 64'(word);
+    // Verilator may evaluate this in cycles without done, where the fields are
+    // free, so the power is taken by squaring over the reduced exponent.
+    e = e % (n / 2);
     r = 1;
-    for (longint unsigned i = 0; i < e; i++) r = r * 5 % (2 * n);
+    for (longint unsigned base = 5; e != 0; e = e >> 1) begin
+      if (e[0]) r = r * base % (2 * n);
+      base = base * base % (2 * n);
+    end
     return r;
   endfunction
 
