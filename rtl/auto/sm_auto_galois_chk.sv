@@ -49,7 +49,7 @@ module sm_auto_galois_chk #(
     if (op == OP_CONJ) return 2 * n - 1;
     if (op == OP_GALOIS) return 64'(word);
     e = word[31] ? n / 2 - 64'(magnitude) : 64'(word);
-    // Verilator may evaluate this in cycles without done, where the fields are
+    // The simulator may evaluate this in cycles without done, where the fields are
     // free, so the power is taken by squaring over the reduced exponent.
     e = e % (n / 2);
     r = 1;
