@@ -11,6 +11,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
 COLUMNS = ["id", "file", "line", "unit", "class", "old", "new", "test", "result", "waiver"]
 UNITS = ["cmd", "dma", "spad", "ntt", "mac", "bconv", "seq", "common"]
+# units of the companion engines, drawn on their own (--unit)
+COMPANION_UNITS = ["auto"]
 PER_CLASS = 15
 MIN_PER_UNIT = 2
 MAX_PER_UNIT = 6
@@ -33,6 +35,7 @@ TESTS = {
     "mac": "CONFIGS=16:14 SEEDS=1 dv/unit/mac/run.sh",
     "bconv": "dv/unit/bconv/run.sh quick",
     "seq": "CONFIGS=14_8 SEEDS=1 dv/unit/seq/run.sh",
+    "auto": "dv/unit/auto/run.sh",
 }
 
 # rtl/common has no bench of its own, so each file goes to a bench that uses it
@@ -561,10 +564,36 @@ def add(rows):
     print(f"{len(added)} rows m{first:02d} to m{first + len(added) - 1:02d} added with seed {seed}")
 
 
+def add_unit(rows, unit, count):
+    """Append count rows of a companion unit, half of each class, keyed by the first new id."""
+    from run import read_table, squeeze
+
+    table = read_table()
+    if any(row["unit"] == unit for row in table):
+        sys.exit(f"unit {unit} has rows already; its draw is made once")
+    drawn = {(row["file"], squeeze(row["old"])) for row in table}
+    fresh = [row for row in rows if row["unit"] == unit and (row["file"], squeeze(row["old"])) not in drawn]
+    first = max(int(row["id"][1:]) for row in table) + 1
+    seed = f"sulmona-mutants-m{first:02d}"
+    added = []
+    for cls in ("control", "datapath"):
+        pool = shuffled([row for row in fresh if row["class"] == cls], seed)
+        want = count // 2 if cls == "control" else count - count // 2
+        if len(pool) < want:
+            sys.exit(f"unit {unit} has {len(pool)} {cls} candidate lines, {want} wanted")
+        added += pool[:want]
+    added.sort(key=lambda r: (r["file"], r["line"]))
+    with TABLE.open("a") as out:
+        write_rows(out, added, first)
+    print(f"{len(added)} rows m{first:02d} to m{first + len(added) - 1:02d} of {unit} added with seed {seed}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     parser.add_argument("--add", action="store_true", help="add rows to the table in place of gone ones")
+    parser.add_argument("--unit", choices=COMPANION_UNITS, help="draw the rows of a companion unit")
+    parser.add_argument("--rows", type=int, default=4, help="rows to draw with --unit")
     args = parser.parse_args()
 
     rows = candidates()
@@ -575,7 +604,10 @@ def main():
         print(f"{len(rows)} candidates, {total['control']} control, {total['datapath']} datapath")
         return
     if args.add:
-        add(rows)
+        add([row for row in rows if row["unit"] not in COMPANION_UNITS])
+        return
+    if args.unit:
+        add_unit(rows, args.unit, args.rows)
         return
     if TABLE.exists():
         sys.exit(f"{TABLE.relative_to(ROOT)} exists; the draw is made once and later draws only add rows (--add)")
