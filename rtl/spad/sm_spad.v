@@ -1,4 +1,4 @@
-// Scratchpad of 32 single-port banks shared by eight word clients and the NTT.
+// Scratchpad of 32 single-port banks shared by the word clients and the NTT.
 // Every bank has its own round-robin arbiter. A granted request is registered
 // at the bank input, reaches the RAM in the next cycle and its read data is
 // registered once more on the way out, so data returns three cycles after the
@@ -8,6 +8,7 @@ module sm_spad #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
+    parameter CLIENTS = 8,
     // common unit parameter, no address lives here
     /* verilator lint_off UNUSEDPARAM */
     parameter AXI_ADDR_W = 40
@@ -17,14 +18,14 @@ module sm_spad #(
     input rst_n,
 
     // word clients, one request per port and cycle
-    input  [               7:0] c_req_valid,
-    output [               7:0] c_req_ready,
-    input  [               7:0] c_req_write,
-    input  [           8*4-1:0] c_req_slot,
-    input  [8*(LOGN_MAX-3)-1:0] c_req_word,
-    input  [         8*256-1:0] c_req_wdata,
-    output [               7:0] c_rd_valid,
-    output [         8*256-1:0] c_rd_data,
+    input  [             CLIENTS-1:0] c_req_valid,
+    output [             CLIENTS-1:0] c_req_ready,
+    input  [             CLIENTS-1:0] c_req_write,
+    input  [           CLIENTS*4-1:0] c_req_slot,
+    input  [CLIENTS*(LOGN_MAX-3)-1:0] c_req_word,
+    input  [         CLIENTS*256-1:0] c_req_wdata,
+    output [             CLIENTS-1:0] c_rd_valid,
+    output [         CLIENTS*256-1:0] c_rd_data,
 
     // NTT: owns the group of ntt_slot and group 7 while ntt_own is high
     input                                   ntt_own,
@@ -55,19 +56,19 @@ module sm_spad #(
   integer                   l;
 
   // client decode
-  wire    [     SLOT_W-1:0] port_slot                        [0:SPAD_PORTS-1];
-  wire    [     WIDX_W-1:0] port_word                        [0:SPAD_PORTS-1];
-  wire    [     WORD_W-1:0] port_wdata                       [0:SPAD_PORTS-1];
-  wire    [ BANK_IDX_W-1:0] port_bank                        [0:SPAD_PORTS-1];
-  wire    [    BANK_AW-1:0] port_row                         [0:SPAD_PORTS-1];
-  wire    [ SPAD_PORTS-1:0] port_blocked;
+  wire    [     SLOT_W-1:0] port_slot                        [  0:CLIENTS-1];
+  wire    [     WIDX_W-1:0] port_word                        [  0:CLIENTS-1];
+  wire    [     WORD_W-1:0] port_wdata                       [  0:CLIENTS-1];
+  wire    [ BANK_IDX_W-1:0] port_bank                        [  0:CLIENTS-1];
+  wire    [    BANK_AW-1:0] port_row                         [  0:CLIENTS-1];
+  wire    [    CLIENTS-1:0] port_blocked;
 
   // NTT lane decode
-  wire    [ BANK_IDX_W-1:0] ntt_rd_bank                      [ 0:NTT_LANES-1];
-  wire    [    BANK_AW-1:0] ntt_rd_row                       [ 0:NTT_LANES-1];
-  wire    [ BANK_IDX_W-1:0] ntt_wr_bank                      [ 0:NTT_LANES-1];
-  wire    [    BANK_AW-1:0] ntt_wr_row                       [ 0:NTT_LANES-1];
-  wire    [     WORD_W-1:0] ntt_wdata                        [ 0:NTT_LANES-1];
+  wire    [ BANK_IDX_W-1:0] ntt_rd_bank                      [0:NTT_LANES-1];
+  wire    [    BANK_AW-1:0] ntt_rd_row                       [0:NTT_LANES-1];
+  wire    [ BANK_IDX_W-1:0] ntt_wr_bank                      [0:NTT_LANES-1];
+  wire    [    BANK_AW-1:0] ntt_wr_row                       [0:NTT_LANES-1];
+  wire    [     WORD_W-1:0] ntt_wdata                        [0:NTT_LANES-1];
 
   wire    [GROUP_IDX_W-1:0] own_group = ntt_slot[SLOT_W-1:1];
 
@@ -76,7 +77,7 @@ module sm_spad #(
   genvar gb;
 
   generate
-    for (gp = 0; gp < SPAD_PORTS; gp = gp + 1) begin : g_port_decode
+    for (gp = 0; gp < CLIENTS; gp = gp + 1) begin : g_port_decode
       assign port_slot[gp] = c_req_slot[gp*SLOT_W+:SLOT_W];
       assign port_word[gp] = c_req_word[gp*WIDX_W+:WIDX_W];
       assign port_wdata[gp] = c_req_wdata[gp*WORD_W+:WORD_W];
@@ -99,14 +100,14 @@ module sm_spad #(
   endgenerate
 
   // per-bank requests and round-robin grants
-  reg  [BANKS*SPAD_PORTS-1:0] bank_req;
-  wire [BANKS*SPAD_PORTS-1:0] bank_grant;
-  reg  [      SPAD_PORTS-1:0] port_ready;
+  reg  [BANKS*CLIENTS-1:0] bank_req;
+  wire [BANKS*CLIENTS-1:0] bank_grant;
+  reg  [      CLIENTS-1:0] port_ready;
 
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      for (i = 0; i < SPAD_PORTS; i = i + 1) begin
-        bank_req[b*SPAD_PORTS+i] = c_req_valid[i] && !port_blocked[i] &&
+      for (i = 0; i < CLIENTS; i = i + 1) begin
+        bank_req[b*CLIENTS+i] = c_req_valid[i] && !port_blocked[i] &&
                                    port_bank[i] == b[BANK_IDX_W-1:0];
       end
     end
@@ -115,20 +116,20 @@ module sm_spad #(
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_arb
       sm_spad_arb #(
-          .REQS(SPAD_PORTS)
+          .REQS(CLIENTS)
       ) u_arb (
           .clk  (clk),
           .rst_n(rst_n),
-          .req  (bank_req[gb*SPAD_PORTS+:SPAD_PORTS]),
-          .grant(bank_grant[gb*SPAD_PORTS+:SPAD_PORTS])
+          .req  (bank_req[gb*CLIENTS+:CLIENTS]),
+          .grant(bank_grant[gb*CLIENTS+:CLIENTS])
       );
     end
   endgenerate
 
   always @(*) begin
-    port_ready = {SPAD_PORTS{1'b0}};
+    port_ready = {CLIENTS{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      port_ready = port_ready | bank_grant[b*SPAD_PORTS+:SPAD_PORTS];
+      port_ready = port_ready | bank_grant[b*CLIENTS+:CLIENTS];
     end
   end
 
@@ -147,8 +148,8 @@ module sm_spad #(
       bank_row_next[b]   = {BANK_AW{1'b0}};
       bank_wdata_next[b] = {WORD_W{1'b0}};
 
-      for (i = 0; i < SPAD_PORTS; i = i + 1) begin
-        if (bank_grant[b*SPAD_PORTS+i]) begin
+      for (i = 0; i < CLIENTS; i = i + 1) begin
+        if (bank_grant[b*CLIENTS+i]) begin
           bank_en_next[b]    = 1'b1;
           bank_we_next[b]    = c_req_write[i];
           bank_row_next[b]   = port_row[i];
@@ -219,18 +220,18 @@ module sm_spad #(
   endgenerate
 
   // client read return: grant, bank access, output register
-  reg [SPAD_PORTS-1:0] port_rd1_reg;
-  reg [SPAD_PORTS-1:0] port_rd2_reg;
-  reg [SPAD_PORTS-1:0] port_rd3_reg;
-  reg [BANK_IDX_W-1:0] port_bank1_reg[0:SPAD_PORTS-1];
-  reg [BANK_IDX_W-1:0] port_bank2_reg[0:SPAD_PORTS-1];
-  reg [    WORD_W-1:0] port_rdata_reg[0:SPAD_PORTS-1];
+  reg [   CLIENTS-1:0] port_rd1_reg;
+  reg [   CLIENTS-1:0] port_rd2_reg;
+  reg [   CLIENTS-1:0] port_rd3_reg;
+  reg [BANK_IDX_W-1:0] port_bank1_reg[0:CLIENTS-1];
+  reg [BANK_IDX_W-1:0] port_bank2_reg[0:CLIENTS-1];
+  reg [    WORD_W-1:0] port_rdata_reg[0:CLIENTS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      port_rd1_reg <= {SPAD_PORTS{1'b0}};
-      port_rd2_reg <= {SPAD_PORTS{1'b0}};
-      port_rd3_reg <= {SPAD_PORTS{1'b0}};
+      port_rd1_reg <= {CLIENTS{1'b0}};
+      port_rd2_reg <= {CLIENTS{1'b0}};
+      port_rd3_reg <= {CLIENTS{1'b0}};
     end else begin
       port_rd1_reg <= c_req_valid & port_ready & ~c_req_write;
       port_rd2_reg <= port_rd1_reg;
@@ -239,7 +240,7 @@ module sm_spad #(
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < SPAD_PORTS; i = i + 1) begin
+    for (i = 0; i < CLIENTS; i = i + 1) begin
       port_bank1_reg[i] <= port_bank[i];
       port_bank2_reg[i] <= port_bank1_reg[i];
       if (port_rd2_reg[i]) begin
@@ -277,7 +278,7 @@ module sm_spad #(
 
   // outputs
   generate
-    for (gp = 0; gp < SPAD_PORTS; gp = gp + 1) begin : g_port_out
+    for (gp = 0; gp < CLIENTS; gp = gp + 1) begin : g_port_out
       assign c_rd_data[gp*WORD_W+:WORD_W] = port_rdata_reg[gp];
     end
     for (gl = 0; gl < NTT_LANES; gl = gl + 1) begin : g_lane_out

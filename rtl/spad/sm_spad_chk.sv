@@ -3,17 +3,18 @@ module sm_spad_chk #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter CLIENTS = 8
 ) (
     input                                  clk,
     input                                  rst_n,
-    input [                           7:0] c_req_valid,
-    input [                           7:0] c_req_ready,
-    input [                           7:0] c_req_write,
-    input [                       8*4-1:0] c_req_slot,
-    input [            8*(LOGN_MAX-3)-1:0] c_req_word,
-    input [                     8*256-1:0] c_req_wdata,
-    input [                           7:0] c_rd_valid,
+    input [                   CLIENTS-1:0] c_req_valid,
+    input [                   CLIENTS-1:0] c_req_ready,
+    input [                   CLIENTS-1:0] c_req_write,
+    input [                 CLIENTS*4-1:0] c_req_slot,
+    input [      CLIENTS*(LOGN_MAX-3)-1:0] c_req_word,
+    input [               CLIENTS*256-1:0] c_req_wdata,
+    input [                   CLIENTS-1:0] c_rd_valid,
     input                                  ntt_own,
     input [                           3:0] ntt_slot,
     input [             BUTTERFLIES/4-1:0] ntt_rd_en,
@@ -22,8 +23,8 @@ module sm_spad_chk #(
     input [             BUTTERFLIES/4-1:0] ntt_wr_en,
     input [             BUTTERFLIES/4-1:0] ntt_wr_alt,
     input [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_wr_word,
-    input [                      32*8-1:0] bank_req,
-    input [                      32*8-1:0] bank_grant
+    input [                32*CLIENTS-1:0] bank_req,
+    input [                32*CLIENTS-1:0] bank_grant
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -44,27 +45,27 @@ module sm_spad_chk #(
   endfunction
 
   // accesses per bank in this cycle, clients and NTT lanes together
-  logic [3:0] bank_hits[BANKS];
+  logic [4:0] bank_hits[BANKS];
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_hits[b] = 4'($countones(bank_grant[b*SPAD_PORTS+:SPAD_PORTS]));
+      bank_hits[b] = 5'($countones(bank_grant[b*CLIENTS+:CLIENTS]));
       for (int l = 0; l < NTT_LANES; l++) begin
         if (ntt_rd_en[l] && lane_bank(ntt_rd_alt[l], ntt_rd_word[l*WIDX_W+:WIDX_W]) == b)
-          bank_hits[b] = bank_hits[b] + 4'd1;
+          bank_hits[b] = bank_hits[b] + 5'd1;
         if (ntt_wr_en[l] && lane_bank(ntt_wr_alt[l], ntt_wr_word[l*WIDX_W+:WIDX_W]) == b)
-          bank_hits[b] = bank_hits[b] + 4'd1;
+          bank_hits[b] = bank_hits[b] + 5'd1;
       end
     end
   end
 
   generate
     for (genvar gb = 0; gb < BANKS; gb++) begin : g_bank
-      wire [SPAD_PORTS-1:0] req = bank_req[gb*SPAD_PORTS+:SPAD_PORTS];
-      wire [SPAD_PORTS-1:0] grant = bank_grant[gb*SPAD_PORTS+:SPAD_PORTS];
+      wire [CLIENTS-1:0] req = bank_req[gb*CLIENTS+:CLIENTS];
+      wire [CLIENTS-1:0] grant = bank_grant[gb*CLIENTS+:CLIENTS];
 
       a_one_access :
-      assert property (@(posedge clk) disable iff (!rst_n) bank_hits[gb] <= 4'd1);
+      assert property (@(posedge clk) disable iff (!rst_n) bank_hits[gb] <= 5'd1);
 
       a_grant_requested :
       assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0);
@@ -73,7 +74,7 @@ module sm_spad_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) (req != '0) |-> $onehot(grant));
     end
 
-    for (genvar gp = 0; gp < SPAD_PORTS; gp++) begin : g_port
+    for (genvar gp = 0; gp < CLIENTS; gp++) begin : g_port
       wire  [SLOT_W-1:0] slot = c_req_slot[gp*SLOT_W+:SLOT_W];
       wire               blocked = in_owned(slot[3:1]);
       logic [WAIT_W-1:0] wait_count;
@@ -103,9 +104,9 @@ module sm_spad_chk #(
           c_req_wdata[gp*WORD_W+:WORD_W]
       ));
 
-      // round robin over eight ports: seven other grants at most
+      // round robin: every other port is granted once at most
       a_fair :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_count < WAIT_W'(SPAD_PORTS));
+      assert property (@(posedge clk) disable iff (!rst_n) wait_count < WAIT_W'(CLIENTS));
 
       a_read_latency :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,7 +140,8 @@ bind sm_spad sm_spad_chk #(
     .LOGN_MAX   (LOGN_MAX),
     .L_MAX      (L_MAX),
     .BUTTERFLIES(BUTTERFLIES),
-    .AXI_ADDR_W (AXI_ADDR_W)
+    .AXI_ADDR_W (AXI_ADDR_W),
+    .CLIENTS    (CLIENTS)
 ) u_sm_spad_chk (
     .clk        (clk),
     .rst_n      (rst_n),

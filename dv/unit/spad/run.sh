@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Build and run the sm_spad unit testbench on three builds and fixed seeds.
+# Build and run the sm_spad unit testbench on four builds and fixed seeds.
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${SM_BUILD:-$root/build}/unit_spad
 seeds=${SEEDS:-"1 2 3"}
-configs=${CONFIGS:-"16:14 8:13 4:12"}
+# BUTTERFLIES:LOGN_MAX, and :CLIENTS where it is not eight
+configs=${CONFIGS:-"16:14 8:13 4:12 16:14:9"}
 mkdir -p "$build"
 cd "$root"
 
@@ -21,14 +22,20 @@ sources=(
 passed=0
 failed=0
 for config in $configs; do
-  butterflies=${config%%:*}
-  logn_max=${config##*:}
+  IFS=: read -r butterflies logn_max clients <<<"$config"
+  clients=${clients:-8}
   dir=$build/b${butterflies}_l${logn_max}
+  name="BUTTERFLIES=$butterflies LOGN_MAX=$logn_max"
+  if [ "$clients" != 8 ]; then
+    dir=${dir}_c${clients}
+    name="$name CLIENTS=$clients"
+  fi
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" ${SM_VERILATOR_FLAGS:-} \
+      -Irtl -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" -GCLIENTS="$clients" \
+      ${SM_VERILATOR_FLAGS:-} \
       -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
       --top-module tb_spad -Mdir "$dir" -j 2 "${sources[@]}" > "$dir.build.log" 2>&1; then
-    echo "build failed: BUTTERFLIES=$butterflies LOGN_MAX=$logn_max (see $dir.build.log)"
+    echo "build failed: $name (see $dir.build.log)"
     failed=$((failed + 1))
     continue
   fi
@@ -39,7 +46,7 @@ for config in $configs; do
     status=$?
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
     if [ $status -ne 0 ] || [ -z "$line" ]; then
-      echo "BUTTERFLIES=$butterflies LOGN_MAX=$logn_max seed $seed: run error (see $log)"
+      echo "$name seed $seed: run error (see $log)"
       grep -E 'FAIL|Assertion|Error' "$log" | head -5
       failed=$((failed + 1))
       continue
@@ -49,7 +56,7 @@ for config in $configs; do
     f=${f%% failed}
     passed=$((passed + p))
     failed=$((failed + f))
-    echo "BUTTERFLIES=$butterflies LOGN_MAX=$logn_max seed $seed: $line"
+    echo "$name seed $seed: $line"
     grep -E 'FAIL' "$log" | head -5
   done
 done

@@ -5,6 +5,7 @@ module tb_spad;
   parameter int LOGN_MAX = 14;
   parameter int L_MAX = 8;
   parameter int AXI_ADDR_W = 40;
+  parameter int CLIENTS = 8;
 
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -16,7 +17,7 @@ module tb_spad;
   localparam int FILL_END = 2000;
   localparam int HOT_START = 12000;
   localparam int HOT_WARM = 40;
-  localparam int HOT_LEN = 8 * 100;
+  localparam int HOT_LEN = CLIENTS * 100;
   localparam int HOT_END = HOT_START + HOT_WARM + HOT_LEN + 20;
   localparam int POOL = 24;
 
@@ -25,14 +26,14 @@ module tb_spad;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic [                 7:0] c_req_valid;
-  logic [                 7:0] c_req_ready;
-  logic [                 7:0] c_req_write;
-  logic [             8*4-1:0] c_req_slot;
-  logic [        8*WIDX_W-1:0] c_req_word;
-  logic [           8*256-1:0] c_req_wdata;
-  logic [                 7:0] c_rd_valid;
-  logic [           8*256-1:0] c_rd_data;
+  logic [         CLIENTS-1:0] c_req_valid;
+  logic [         CLIENTS-1:0] c_req_ready;
+  logic [         CLIENTS-1:0] c_req_write;
+  logic [       CLIENTS*4-1:0] c_req_slot;
+  logic [  CLIENTS*WIDX_W-1:0] c_req_word;
+  logic [     CLIENTS*256-1:0] c_req_wdata;
+  logic [         CLIENTS-1:0] c_rd_valid;
+  logic [     CLIENTS*256-1:0] c_rd_data;
   logic                        ntt_own;
   logic [                 3:0] ntt_slot;
   logic [       NTT_LANES-1:0] ntt_rd_en;
@@ -48,6 +49,7 @@ module tb_spad;
     .LOGN_MAX   (LOGN_MAX),
     .L_MAX      (L_MAX),
     .BUTTERFLIES(BUTTERFLIES),
+    .CLIENTS    (CLIENTS),
     .AXI_ADDR_W (AXI_ADDR_W)
   ) dut (
     .clk        (clk),
@@ -107,7 +109,7 @@ module tb_spad;
   } expect_t;
 
   logic    [255:0] ref_mem    [int];
-  expect_t         port_expect[        8][$];
+  expect_t         port_expect[  CLIENTS][$];
   expect_t         lane_expect[NTT_LANES][$];
 
   int              passed = 0;
@@ -121,12 +123,12 @@ module tb_spad;
 
   // stimulus state
   int word_pool[POOL];
-  int wait_count[8];
-  int hot_grants[8];
+  int wait_count[CLIENTS];
+  int hot_grants[CLIENTS];
   int hot_bank;
   int ntt_left;
   int ntt_gap;
-  bit hold[8];
+  bit hold[CLIENTS];
 
   function automatic int pick_word();
     if (chance(85)) return word_pool[rnd()%POOL];
@@ -218,7 +220,7 @@ module tb_spad;
       expect_t item;
 
       // read returns
-      for (int p = 0; p < 8; p++) begin
+      for (int p = 0; p < CLIENTS; p++) begin
         if (c_rd_valid[p]) begin
           if (port_expect[p].size() == 0) begin
             fail($sformatf("port %0d: read data without a read", p));
@@ -249,7 +251,7 @@ module tb_spad;
         bank_eligible[b] = 0;
         bank_taken[b] = 0;
       end
-      for (int p = 0; p < 8; p++) begin
+      for (int p = 0; p < CLIENTS; p++) begin
         slot = int'(c_req_slot[p*4+:4]);
         word = int'(c_req_word[p*WIDX_W+:WIDX_W]);
         bank = bank_of(slot, word);
@@ -277,16 +279,16 @@ module tb_spad;
           fail($sformatf("bank %0d: %0d requests, %0d grants", b, bank_eligible[b], bank_taken[b]));
       end
 
-      // fairness: a waiting port sees at most seven other grants
-      for (int p = 0; p < 8; p++) begin
+      // fairness: a waiting port sees every other port granted once at most
+      for (int p = 0; p < CLIENTS; p++) begin
         slot = int'(c_req_slot[p*4+:4]);
         if (!c_req_valid[p] || c_req_ready[p]) wait_count[p] = 0;
         else if (!owned_group(slot / 2)) wait_count[p]++;
-        if (wait_count[p] > 7) fail($sformatf("port %0d: waited %0d cycles", p, wait_count[p]));
+        if (wait_count[p] > CLIENTS - 1) fail($sformatf("port %0d: waited %0d cycles", p, wait_count[p]));
       end
 
       // reference memory, reads before writes
-      for (int p = 0; p < 8; p++) begin
+      for (int p = 0; p < CLIENTS; p++) begin
         if (c_req_valid[p] && c_req_ready[p] && !c_req_write[p]) begin
           key = int'(c_req_slot[p*4+:4]) * SLOT_WORDS + int'(c_req_word[p*WIDX_W+:WIDX_W]);
           item.due = cycle + 3;
@@ -305,7 +307,7 @@ module tb_spad;
           lane_expect[l].push_back(item);
         end
       end
-      for (int p = 0; p < 8; p++) begin
+      for (int p = 0; p < CLIENTS; p++) begin
         if (c_req_valid[p] && c_req_ready[p] && c_req_write[p]) begin
           key = int'(c_req_slot[p*4+:4]) * SLOT_WORDS + int'(c_req_word[p*WIDX_W+:WIDX_W]);
           ref_mem[key] = c_req_wdata[p*256+:256];
@@ -321,10 +323,10 @@ module tb_spad;
 
       // hot bank: every port keeps a request on one bank
       if (cycle >= HOT_START + HOT_WARM && cycle < HOT_START + HOT_WARM + HOT_LEN) begin
-        for (int p = 0; p < 8; p++) if (c_req_valid[p] && c_req_ready[p]) hot_grants[p]++;
+        for (int p = 0; p < CLIENTS; p++) if (c_req_valid[p] && c_req_ready[p]) hot_grants[p]++;
       end
       if (cycle == HOT_START + HOT_WARM + HOT_LEN) begin
-        for (int p = 0; p < 8; p++) begin
+        for (int p = 0; p < CLIENTS; p++) begin
           if (hot_grants[p] < 99 || hot_grants[p] > 101)
             fail($sformatf("hot bank: port %0d got %0d of %0d grants", p, hot_grants[p], HOT_LEN));
           else passed++;
@@ -353,7 +355,7 @@ module tb_spad;
       end
 
       // next cycle: client requests, held while not granted
-      for (int p = 0; p < 8; p++) begin
+      for (int p = 0; p < CLIENTS; p++) begin
         hold[p] = c_req_valid[p] && !c_req_ready[p];
         if (hold[p]) continue;
         if (cycle >= CYCLES - 20) random_request(p, 0, 0);
@@ -373,7 +375,7 @@ module tb_spad;
     for (int k = 0; k < 8; k++) void'(rnd());
     for (int k = 0; k < POOL; k++) word_pool[k] = (k < 8) ? k : int'(rnd() % SLOT_WORDS);
     hot_bank = int'(rnd() % (BANKS - 4));
-    for (int p = 0; p < 8; p++) begin
+    for (int p = 0; p < CLIENTS; p++) begin
       wait_count[p] = 0;
       hot_grants[p] = 0;
     end
@@ -396,9 +398,10 @@ module tb_spad;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES) @(posedge clk);
-    for (int p = 0; p < 8; p++)
+    for (int p = 0; p < CLIENTS; p++)
     if (port_expect[p].size() != 0) fail($sformatf("port %0d: reads never returned", p));
-    $display("seed %0d BUTTERFLIES %0d LOGN_MAX %0d", seed, BUTTERFLIES, LOGN_MAX);
+    $display("seed %0d BUTTERFLIES %0d LOGN_MAX %0d CLIENTS %0d", seed, BUTTERFLIES, LOGN_MAX,
+             CLIENTS);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
