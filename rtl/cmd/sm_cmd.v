@@ -9,7 +9,9 @@ module sm_cmd #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter AXI_DATA_W = 256,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    // ID register, ID_MUL_ENGINE or ID_ROT_ENGINE of sm_defs.vh
+    parameter [31:0] ID_VALUE = 32'h534D_0100
 ) (
     input clk,
     input rst_n,
@@ -66,6 +68,7 @@ module sm_cmd #(
     output [AXI_ADDR_W-1:0] cmd_addr_b,
     output [AXI_ADDR_W-1:0] cmd_addr_key,
     output [AXI_ADDR_W-1:0] cmd_addr_out,
+    output [          31:0] cmd_galois,
     input                   cpl_valid,
     output                  cpl_ready,
     input  [           1:0] cpl_status,
@@ -112,7 +115,6 @@ module sm_cmd #(
   localparam IDX_W = 12;
   localparam REG_AW = 14;
 
-  localparam [31:0] ID_VALUE = 32'h534D_0100;
   localparam [31:0] DATA_BYTES = AXI_DATA_W / 8;
   localparam [31:0] BUILD_L_MAX = L_MAX;
   localparam [31:0] BUILD_LOGN_MAX = LOGN_MAX;
@@ -581,6 +583,7 @@ module sm_cmd #(
       .cmd_addr_b   (cmd_addr_b),
       .cmd_addr_key (cmd_addr_key),
       .cmd_addr_out (cmd_addr_out),
+      .cmd_galois   (cmd_galois),
       .cpl_valid    (cpl_valid),
       .cpl_ready    (cpl_ready),
       .cpl_status   (cpl_status)

@@ -48,6 +48,7 @@ module sm_cmd_chk #(
     input [AXI_ADDR_W-1:0] cmd_addr_b,
     input [AXI_ADDR_W-1:0] cmd_addr_key,
     input [AXI_ADDR_W-1:0] cmd_addr_out,
+    input [          31:0] cmd_galois,
     input                  cpl_valid,
     input                  cpl_ready,
 
@@ -78,8 +79,8 @@ module sm_cmd_chk #(
   localparam [3:0] S_WRITE_WAIT = 4'd8;
   localparam [3:0] S_FATAL = 4'd9;
 
-  wire [4*AXI_ADDR_W+10:0] cmd_fields = {
-    cmd_opcode, cmd_set, cmd_addr_a, cmd_addr_b, cmd_addr_key, cmd_addr_out
+  wire [4*AXI_ADDR_W+42:0] cmd_fields = {
+    cmd_opcode, cmd_set, cmd_addr_a, cmd_addr_b, cmd_addr_key, cmd_addr_out, cmd_galois
   };
 
   // reset
@@ -320,6 +321,7 @@ bind sm_cmd sm_cmd_chk #(
     .cmd_addr_b    (cmd_addr_b),
     .cmd_addr_key  (cmd_addr_key),
     .cmd_addr_out  (cmd_addr_out),
+    .cmd_galois    (cmd_galois),
     .cpl_valid     (cpl_valid),
     .cpl_ready     (cpl_ready),
     .crd_valid     (crd_valid),

@@ -67,6 +67,7 @@ module sm_cmd_ring #(
     output [AXI_ADDR_W-1:0] cmd_addr_b,
     output [AXI_ADDR_W-1:0] cmd_addr_key,
     output [AXI_ADDR_W-1:0] cmd_addr_out,
+    output [          31:0] cmd_galois,
     input                   cpl_valid,
     output                  cpl_ready,
     input  [           1:0] cpl_status
@@ -104,7 +105,9 @@ module sm_cmd_ring #(
   localparam DESC_A_LO = 64;
   localparam DESC_B_LO = 128;
   localparam DESC_KEY_LO = 192;
+  // word 1
   localparam DESC_OUT_LO = 0;
+  localparam DESC_GALOIS_LO = 64;
 
   // ERR_INFO fields
   localparam ERR_VALID_BIT = 8;
@@ -138,6 +141,7 @@ module sm_cmd_ring #(
   reg  [     AW-1:0] addr_b_reg;
   reg  [     AW-1:0] addr_key_reg;
   reg  [     AW-1:0] addr_out_reg;
+  reg  [       31:0] galois_reg;
   reg  [        1:0] status_reg;
   reg  [  IDX_W-1:0] index_reg;
 
@@ -294,6 +298,7 @@ module sm_cmd_ring #(
     end
     if (d_rdata_valid && word_reg) begin
       addr_out_reg <= d_rdata[DESC_OUT_LO+:AW];
+      galois_reg   <= d_rdata[DESC_GALOIS_LO+:GALOIS_W];
     end
   end
 
@@ -359,6 +364,7 @@ module sm_cmd_ring #(
   assign cmd_addr_b = addr_b_reg;
   assign cmd_addr_key = addr_key_reg;
   assign cmd_addr_out = addr_out_reg;
+  assign cmd_galois = galois_reg;
   assign cpl_ready = rst_n && (state_reg == S_EXEC);
 
   assign cmd_head = head_index;

@@ -45,6 +45,7 @@ module sm_cmd_ring_chk #(
     input [AXI_ADDR_W-1:0] cmd_addr_b,
     input [AXI_ADDR_W-1:0] cmd_addr_key,
     input [AXI_ADDR_W-1:0] cmd_addr_out,
+    input [          31:0] cmd_galois,
     input                  cpl_valid,
     input                  cpl_ready,
     input [           1:0] cpl_status,
@@ -54,6 +55,16 @@ module sm_cmd_ring_chk #(
 );
 
   sm_cmd_ring_model_chk #(.AXI_ADDR_W(AXI_ADDR_W)) u_model (.*);
+
+  // The GALOIS word is checked here and not in the model, whose ports the ring
+  // proof connects by name.
+  reg [31:0] galois_reg;
+
+  always @(posedge clk) begin
+    if (d_rdata_valid && u_model.e_fetch_open_reg && u_model.e_words_reg == 2'd1) begin
+      galois_reg <= d_rdata[64+:32];
+    end
+  end
 
   // register writes of the ring are never refused
   a_ring_write_taken :
@@ -75,6 +86,8 @@ module sm_cmd_ring_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> u_model.hand_first);
   a_hand_fields :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> u_model.hand_as_fetched);
+  a_hand_galois :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_galois == galois_reg);
   a_status_taken_once :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_ready |-> u_model.status_first);
 

@@ -49,7 +49,7 @@ def register_table(args):
     hi_mask = (1 << (args.addr_w - 32)) - 1
     build = args.butterflies | args.logn_max << 8 | args.l_max << 12 | (args.data_w // 8) << 16
     return [
-        (0x0000, 0x534D0100, 0, KIND_RO),
+        (0x0000, args.id, 0, KIND_RO),
         (0x0004, build, 0, KIND_RO),
         (0x0008, 0, 0x1, KIND_SPECIAL),
         (0x000C, 0, 0, KIND_RO),
@@ -126,10 +126,20 @@ def pack(fields):
     return word
 
 
+def galois_word(rng):
+    """A GALOIS field: steps of both signs, their limits, and any 32-bit value."""
+    roll = rng.random()
+    if roll < 0.3:
+        return rng.choice([0, 1, MASK32, 0x80000000, 0x7FFFFFFF, 2 * (1 << 14) - 1])
+    if roll < 0.6:
+        return rng.randrange(-(1 << 13), 1 << 13) & MASK32
+    return rng.getrandbits(32)
+
+
 def commands(rng, args, cfg):
-    """Six words per command: descriptor words 0 and 1, expected record with
-    CYCLES zero, expected command addresses, control fields, and the descriptor
-    and record addresses.
+    """Seven words per command: descriptor words 0 and 1, expected record with
+    CYCLES zero, expected command addresses, control fields, the descriptor
+    and record addresses, and the expected GALOIS word.
 
     The main run is followed by one command that a reset cuts short and two
     commands on the rings as they start over after that reset.
@@ -141,6 +151,7 @@ def commands(rng, args, cfg):
 
     # a generator of its own, so the other fields stay as they were without it
     ctrl_rng = random.Random(args.seed * 1000003 + 17)
+    galois_rng = random.Random(args.seed * 1000003 + 29)
     out = []
     after_reset = 0
     for i, phase in enumerate(plan):
@@ -158,7 +169,9 @@ def commands(rng, args, cfg):
         tag = rng.getrandbits(32)
         addrs = [rng.getrandbits(64) for _ in range(4)]
         word0 = pack([(op_word, 32), (tag, 32), (addrs[0], 64), (addrs[1], 64), (addrs[2], 64)])
-        word1 = pack([(addrs[3], 64), (rng.getrandbits(192), 192)])
+        galois = galois_word(galois_rng)
+        reserved = rng.getrandbits(192) >> 32
+        word1 = pack([(addrs[3], 64), (galois, 32), (reserved, 160)])
 
         desc_err = 0
         rec_err = 0
@@ -244,7 +257,7 @@ def commands(rng, args, cfg):
                      (err_addr, 64), (rec_err_resp, 32), (fatal_info, 32), (slot, 16),
                      (cpl_slot, 16)])
         addresses = pack([(desc_addr, 64), (rec_addr, 64)])
-        out.append([word0, word1, record, expect_cmd, misc, addresses])
+        out.append([word0, word1, record, expect_cmd, misc, addresses, galois])
     return out
 
 
@@ -258,6 +271,7 @@ def main():
     parser.add_argument("--l-max", type=int, default=8)
     parser.add_argument("--data-w", type=int, default=256)
     parser.add_argument("--addr-w", type=int, default=40)
+    parser.add_argument("--id", type=lambda text: int(text, 0), default=0x534D0100)
     args = parser.parse_args()
     rng = random.Random(args.seed)
     out = Path(args.out)

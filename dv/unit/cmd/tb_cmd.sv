@@ -7,10 +7,11 @@ module tb_cmd;
   parameter L_MAX = 8;
   parameter AXI_DATA_W = 256;
   parameter AXI_ADDR_W = 40;
+  parameter logic [31:0] ID_VALUE = 32'h534D_0100;
   localparam AW = AXI_ADDR_W;
 
   localparam MAX_COMMANDS = 128;
-  localparam CMD_WORDS = 6;
+  localparam CMD_WORDS = 7;
   localparam NSETWORDS = 64;
   localparam NPRIMEWORDS = 256;
   localparam MAX_CONSTS = 256;
@@ -113,6 +114,7 @@ module tb_cmd;
   logic [AW-1:0] cmd_addr_b;
   logic [AW-1:0] cmd_addr_key;
   logic [AW-1:0] cmd_addr_out;
+  logic [  31:0] cmd_galois;
   logic          cpl_valid;
   logic          cpl_ready;
   logic [   1:0] cpl_status;
@@ -144,7 +146,8 @@ module tb_cmd;
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
       .AXI_DATA_W (AXI_DATA_W),
-      .AXI_ADDR_W (AXI_ADDR_W)
+      .AXI_ADDR_W (AXI_ADDR_W),
+      .ID_VALUE   (ID_VALUE)
   ) dut (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -192,6 +195,7 @@ module tb_cmd;
     .cmd_addr_b    (cmd_addr_b),
     .cmd_addr_key  (cmd_addr_key),
     .cmd_addr_out  (cmd_addr_out),
+    .cmd_galois    (cmd_galois),
     .cpl_valid     (cpl_valid),
     .cpl_ready     (cpl_ready),
     .cpl_status    (cpl_status),
@@ -273,6 +277,14 @@ module tb_cmd;
     return addr[AW-1:5];
   endfunction
 
+  // reset value of ID in the register vectors
+  function automatic logic [31:0] expected_id();
+    for (int r = 0; r < nregs; r++) begin
+      if (regs_vec[r][87:72] == R_ID) return regs_vec[r][71:40];
+    end
+    return 32'hx;
+  endfunction
+
   function automatic logic [255:0] vec_word(int index, int word);
     return cmd_vec[CMD_WORDS*index+word];
   endfunction
@@ -288,6 +300,9 @@ module tb_cmd;
   endfunction
   function automatic logic [255:0] exp_cmd(int i);
     return vec_word(i, 3);
+  endfunction
+  function automatic logic [31:0] exp_galois(int i);
+    return vec_word(i, 6)[31:0];
   endfunction
   function automatic logic [7:0] v_opcode(int i);
     return cmd_vec[CMD_WORDS*i+4][7:0];
@@ -754,6 +769,7 @@ module tb_cmd;
         check($sformatf("cmd_addr_b (cmd %0d)", cur), cmd_addr_b, aw_bits(exp_cmd(cur) >> 64));
         check($sformatf("cmd_addr_key (cmd %0d)", cur), cmd_addr_key, aw_bits(exp_cmd(cur) >> 128));
         check($sformatf("cmd_addr_out (cmd %0d)", cur), cmd_addr_out, aw_bits(exp_cmd(cur) >> 192));
+        check($sformatf("cmd_galois (cmd %0d)", cur), cmd_galois, exp_galois(cur));
         seq_busy  <= 1;
         seq_index <= cur;
         seq_count <= v_delay(cur) + 3;
@@ -976,7 +992,7 @@ module tb_cmd;
       end
       begin
         while (!s_axil_rvalid) @(posedge clk);
-        check("first read data", s_axil_rdata, 32'h534D0100);
+        check("first read data", s_axil_rdata, expected_id());
         check("first read response", s_axil_rresp, OKAY);
       end
     join
@@ -1073,7 +1089,7 @@ module tb_cmd;
     read_check(R_IRQ_ENABLE + 16'd2, 32'h5);
     write_ok(R_IRQ_ENABLE + 16'd1, 32'h0);
     read_check(R_IRQ_ENABLE + 16'd1, 32'h0);
-    read_check(R_ID + 16'd3, 32'h534D_0100);
+    read_check(R_ID + 16'd3, expected_id());
     write_ok(R_CMD_BASE_LO + 16'd2, 32'hCAFE_F00D);
     read_check(R_CMD_BASE_LO + 16'd1, 32'hCAFE_F00D);
     write_ok(R_CMD_BASE_LO + 16'd3, 32'h0);
