@@ -29,6 +29,7 @@ module sm_mac #(
     input  [   31:0] pass_mu,
     input  [   31:0] pass_half_p,
     input  [   31:0] pass_p_inv,
+    input            pass_skip_c,
     output           pass_done,
     // port name fixed by the top level
     /* verilator lint_off SYMRSVDWORD */
@@ -67,6 +68,7 @@ module sm_mac #(
   reg [MAC_SLOTS*SLOT_W-1:0] slots_reg;
   reg two_digits_reg;
   reg acc_in_reg;
+  reg skip_c_reg;
   reg [WIDX_W-1:0] last_word_reg;
   reg [REMAIN_W-1:0] remain_reg;
   reg [COEF_W-1:0] p_reg;
@@ -120,6 +122,7 @@ module sm_mac #(
       slots_reg      <= pass_slots;
       two_digits_reg <= pass_ndig == 2'd2;
       acc_in_reg     <= pass_acc_in;
+      skip_c_reg     <= pass_skip_c && pass_op == MAC_FINISH;
       last_word_reg  <= pass_last_word;
       remain_reg     <= pass_writes;
       p_reg          <= pass_p;
@@ -133,7 +136,7 @@ module sm_mac #(
 
   // read plan: port q reads one operand per step
   //   TENSOR  a0, a1, b0, b1
-  //   FINISH  acc, conv, cprime
+  //   FINISH  acc, conv, cprime, or only acc and conv with skip_c
   //   KEYIP   ports 0-2 read ext, key0, key1 of digit 0 then digit 1, port 3
   //           reads acc0 then acc1 when the pass accumulates
   wire op_tensor = op_reg == MAC_TENSOR;
@@ -152,6 +155,9 @@ module sm_mac #(
       rd_slot0[q] = slots_reg[q*SLOT_W+:SLOT_W];
       rd_slot1[q] = slots_reg[(q+3)*SLOT_W+:SLOT_W];
     end
+    if (skip_c_reg) begin
+      rd_steps[2] = 2'b00;
+    end
     rd_steps[3] = op_tensor ? 2'b01 : (op_keyip && acc_in_reg) ? 2'b11 : 2'b00;
     rd_slot0[3] = op_tensor ? slots_reg[3*SLOT_W+:SLOT_W] : slots_reg[6*SLOT_W+:SLOT_W];
     rd_slot1[3] = slots_reg[7*SLOT_W+:SLOT_W];
@@ -162,14 +168,22 @@ module sm_mac #(
   end
 
   // ports
-  wire [       PORTS-1:0] rsp_valid;
-  wire [       PORTS-1:0] rsp_pop;
+  wire [PORTS-1:0] rsp_valid;
+  wire [PORTS-1:0] rsp_pop;
   wire [PORTS*WORD_W-1:0] rsp_data;
-  wire [       PORTS-1:0] wr_valid;
-  wire [       PORTS-1:0] wr_ready;
+  wire [PORTS-1:0] wr_valid;
+  wire [PORTS-1:0] wr_ready;
   wire [PORTS*SLOT_W-1:0] wr_slot;
   wire [PORTS*WIDX_W-1:0] wr_word;
   wire [PORTS*WORD_W-1:0] wr_data;
+
+  // The core adds port 2 as c' unconditionally, so a FINISH without c' gets
+  // a zero word there. Port 2 issues no read in that pass.
+  wire [PORTS*WORD_W-1:0] core_rsp_data = {
+    rsp_data[3*WORD_W+:WORD_W],
+    skip_c_reg ? {WORD_W{1'b0}} : rsp_data[2*WORD_W+:WORD_W],
+    rsp_data[0+:2*WORD_W]
+  };
 
   genvar gq;
 
@@ -233,7 +247,7 @@ module sm_mac #(
       .half_p    (half_p_reg),
       .p_inv     (p_inv_reg),
       .rsp_valid (rsp_valid),
-      .rsp_data  (rsp_data),
+      .rsp_data  (core_rsp_data),
       .rsp_pop   (rsp_pop),
       .wr_valid  (wr_valid),
       .wr_ready  (wr_ready),

@@ -17,6 +17,7 @@ module sm_mac_chk #(
     input [              31:0] pass_mu,
     input [              31:0] pass_half_p,
     input [              31:0] pass_p_inv,
+    input                      pass_skip_c,
     input                      pass_done,
     input                      abort,
     input                      idle,
@@ -29,7 +30,8 @@ module sm_mac_chk #(
     input                      active_reg,
     input [               3:0] port_wr_accepted,
     input [      LOGN_MAX-1:0] remain_reg,
-    input [               2:0] accepted_count
+    input [               2:0] accepted_count,
+    input                      skip_c_reg
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -62,6 +64,8 @@ module sm_mac_chk #(
       pass_half_p
   ) && $stable(
       pass_p_inv
+  ) && $stable(
+      pass_skip_c
   )));
 
   a_pass_fields :
@@ -69,6 +73,15 @@ module sm_mac_chk #(
     accept |-> pass_op <= MAC_FINISH && pass_logn >= 5'd3 && pass_logn <= 5'(LOGN_MAX) &&
                pass_p > 32'h4000_0000 && pass_p < 32'h8000_0000 &&
                (pass_op != MAC_KEYIP || pass_ndig == 2'd1 || pass_ndig == 2'd2));
+
+  a_skip_c_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && pass_skip_c |-> pass_op == MAC_FINISH);
+
+  // a FINISH without c' never touches port 2
+  a_skip_c_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active_reg && skip_c_reg |-> !sp_req_valid[2]);
 
   // pass contract
   a_one_pass :
@@ -134,6 +147,7 @@ bind sm_mac sm_mac_chk #(
     .pass_mu         (pass_mu),
     .pass_half_p     (pass_half_p),
     .pass_p_inv      (pass_p_inv),
+    .pass_skip_c     (pass_skip_c),
     .pass_done       (pass_done),
     .abort           (abort),
     .idle            (idle),
@@ -146,5 +160,6 @@ bind sm_mac sm_mac_chk #(
     .active_reg      (active_reg),
     .port_wr_accepted(port_wr_accepted),
     .remain_reg      (remain_reg),
-    .accepted_count  (accepted_count)
+    .accepted_count  (accepted_count),
+    .skip_c_reg      (skip_c_reg)
 );

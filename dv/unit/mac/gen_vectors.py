@@ -75,7 +75,7 @@ class Chain:
         self.initial = [[list(w) for w in slot] for slot in self.image]
         self.passes = []
 
-    def run(self, op, slots, ndig=1, acc_in=0, abort_delay=None):
+    def run(self, op, slots, ndig=1, acc_in=0, abort_delay=None, skip_c=0):
         rng, p, img = self.rng, self.p, self.image
         half_p = residue(rng, p)
         p_inv = residue(rng, p)
@@ -101,6 +101,8 @@ class Chain:
                     img[slots[7]][w][c] = acc[1] % p
                 else:
                     acc, conv, cprime = (img[slots[i]][w][c] for i in range(3))
+                    if skip_c:
+                        cprime = 0
                     img[slots[3]][w][c] = (cprime + (acc + half_p - conv) * p_inv) % p
         if op == TENSOR:
             reads, writes = set(slots[:4]), set(slots[4:7])
@@ -110,16 +112,17 @@ class Chain:
                 reads |= {slots[6], slots[7]}
             writes = {slots[6], slots[7]}
         else:
-            reads, writes = set(slots[:3]), {slots[3]}
+            reads, writes = set(slots[:2 if skip_c else 3]), {slots[3]}
         self.passes.append({
-            "op": op, "slots": slots, "ndig": ndig, "acc_in": acc_in,
+            "op": op, "slots": slots, "ndig": ndig, "acc_in": acc_in, "skip_c": skip_c,
             "half_p": half_p, "p_inv": p_inv, "reads": reads, "writes": writes,
             "abort": abort_delay is not None, "abort_delay": abort_delay or 0,
             "image": [[list(w) for w in slot] for slot in img],
         })
 
-    def random_pass(self, abort_rate, ops):
+    def random_pass(self, abort_rate, ops, skip_rng):
         rng = self.rng
+        skip_c = 0
         op = rng.choice(ops)
         order = rng.sample(range(SLOTS), SLOTS)
         if op == KEYIP:
@@ -132,10 +135,11 @@ class Chain:
         else:
             slots = order[:4] + [rng.randrange(SLOTS) for _ in range(4)]
             ndig, acc_in = 1, 0
+            skip_c = int(skip_rng.random() < 0.4)
         delay = None
         if rng.random() < abort_rate:
             delay = rng.randrange(2, 4 * self.words + 8)
-        self.run(op, slots, ndig, acc_in, delay)
+        self.run(op, slots, ndig, acc_in, delay, skip_c)
 
     def lines(self, mu):
         out = [word_hex([self.logn, len(self.passes), self.ready_mode, self.p, 0, 0, 0, 0])]
@@ -146,7 +150,7 @@ class Chain:
                 ps["reads"] & previous["writes"] or ps["writes"] & previous["reads"]
                 or ps["writes"] & previous["writes"])
             flags = (ps["op"] | ps["ndig"] << 4 | ps["acc_in"] << 8 |
-                     int(independent) << 12 | int(ps["abort"]) << 16)
+                     int(independent) << 12 | int(ps["abort"]) << 16 | ps["skip_c"] << 20)
             nibbles = sum(s << (4 * i) for i, s in enumerate(ps["slots"]))
             out.append(word_hex([flags, nibbles, self.p, mu, ps["half_p"], ps["p_inv"],
                                  ps["abort_delay"], self.logn]))
@@ -164,6 +168,9 @@ def main():
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
+    # FINISH without c' draws from a generator of its own, so the other
+    # chains keep the values they had before it existed
+    skip_rng = random.Random(args.seed * 1000003 + 11)
     ops = [int(op) for op in args.ops.split(",")]
     pool = primes(3, high=True) + primes(3, high=False)
     chains = []
@@ -192,7 +199,19 @@ def main():
         logn = rng.choice((3, 4, 5, 6, 7))
         chain = Chain(rng, logn, rng.choice(pool), rng.randrange(4))
         for _ in range(rng.randrange(4, 10)):
-            chain.random_pass(0.25 if index % 3 == 2 else 0.0, ops)
+            chain.random_pass(0.25 if index % 3 == 2 else 0.0, ops, skip_rng)
+        chains.append(chain)
+
+    # key switching of one limb as the rotation engine ends it: FINISH of
+    # acc0 adds c', FINISH of acc1 adds nothing, and the c' slot is read by
+    # neither the second FINISH nor anything after it
+    for p, logn, mode in ((pool[0], 5, 0), (pool[4], 4, 3)):
+        chain = Chain(rng, logn, p, mode)
+        chain.run(KEYIP, [0, 1, 2, 3, 4, 5, 6, 7], ndig=2, acc_in=0)
+        chain.run(FINISH, [6, 8, 9, 10, 0, 0, 0, 0])
+        chain.run(FINISH, [7, 11, 9, 12, 0, 0, 0, 0], skip_c=1)
+        chain.run(FINISH, [7, 11, 13, 14, 0, 0, 0, 0], skip_c=1, abort_delay=3)
+        chain.run(FINISH, [6, 8, 9, 15, 0, 0, 0, 0])
         chains.append(chain)
 
     lines = [word_hex([len(chains), 0, 0, 0, 0, 0, 0, 0])]

@@ -33,6 +33,7 @@ module tb_mac;
   logic [        31:0] pass_mu;
   logic [        31:0] pass_half_p;
   logic [        31:0] pass_p_inv;
+  logic                pass_skip_c;
   logic                pass_done;
   logic                abort;
   logic                idle;
@@ -64,6 +65,7 @@ module tb_mac;
     .pass_mu     (pass_mu),
     .pass_half_p (pass_half_p),
     .pass_p_inv  (pass_p_inv),
+    .pass_skip_c (pass_skip_c),
     .pass_done   (pass_done),
     .abort       (abort),
     .idle        (idle),
@@ -166,7 +168,9 @@ module tb_mac;
         info.writes[(slots>>28)&15] = 1'b1;
       end
       default: begin
-        for (int i = 0; i < 3; i++) info.reads[(slots>>(4*i))&15] = 1'b1;
+        // without c' the third slot must not be read
+        for (int i = 0; i < (((flags >> 20) & 1) ? 2 : 3); i++)
+          info.reads[(slots>>(4*i))&15] = 1'b1;
         info.writes[(slots>>12)&15] = 1'b1;
       end
     endcase
@@ -376,6 +380,7 @@ module tb_mac;
     pass_mu <= field(line, 3);
     pass_half_p <= field(line, 4);
     pass_p_inv <= field(line, 5);
+    pass_skip_c <= 1'((flags >> 20) & 1);
     pass_logn <= 5'(field(line, 7));
     pass_valid <= 1'b1;
     @(posedge clk);
@@ -461,6 +466,7 @@ module tb_mac;
     pass_mu = '0;
     pass_half_p = '0;
     pass_p_inv = '0;
+    pass_skip_c = 1'b0;
     ready_rate = 100;
     stall_rate = 0;
     for (int q = 0; q < 4; q++) stall_left[q] = 0;

@@ -34,6 +34,7 @@ module tb_mac_spad;
   logic [                31:0] pass_mu;
   logic [                31:0] pass_half_p;
   logic [                31:0] pass_p_inv;
+  logic                        pass_skip_c;
   logic                        pass_done;
   logic                        idle;
 
@@ -117,6 +118,7 @@ module tb_mac_spad;
     .pass_mu     (pass_mu),
     .pass_half_p (pass_half_p),
     .pass_p_inv  (pass_p_inv),
+    .pass_skip_c (pass_skip_c),
     .pass_done   (pass_done),
     .abort       (1'b0),
     .idle        (idle),
@@ -333,6 +335,7 @@ module tb_mac_spad;
     pass_mu <= field(line, 3);
     pass_half_p <= field(line, 4);
     pass_p_inv <= field(line, 5);
+    pass_skip_c <= 1'((flags >> 20) & 1);
     pass_logn <= 5'(field(line, 7));
     pass_valid <= 1'b1;
     @(posedge clk);
