@@ -107,6 +107,10 @@ module sm_top #(
   wire [               AW-1:0] cmd_addr_b;
   wire [               AW-1:0] cmd_addr_key;
   wire [               AW-1:0] cmd_addr_out;
+  // the multiply engine has no use for the GALOIS word
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         GALOIS_W-1:0] cmd_galois;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                         cpl_valid;
   wire                         cpl_ready;
   wire [         STATUS_W-1:0] cpl_status;
@@ -307,6 +311,7 @@ module sm_top #(
       .cmd_addr_b    (cmd_addr_b),
       .cmd_addr_key  (cmd_addr_key),
       .cmd_addr_out  (cmd_addr_out),
+      .cmd_galois    (cmd_galois),
       .cpl_valid     (cpl_valid),
       .cpl_ready     (cpl_ready),
       .cpl_status    (cpl_status),
@@ -496,6 +501,7 @@ module sm_top #(
       .pass_mu     (mac_mu),
       .pass_half_p (mac_half_p),
       .pass_p_inv  (mac_p_inv),
+      .pass_skip_c (1'b0),
       .pass_done   (mac_done),
       .abort       (unit_abort),
       .idle        (mac_idle),
