@@ -434,11 +434,17 @@ Scratchpad (sm_spad)
 
 The scratchpad holds 32 banks of 256-bit words, ``2^LOGN_MAX / 16`` rows deep
 (1,024 at the default), behind ``sm_ram_sp``. Group g is banks
-``4g`` to ``4g + 3``. Each bank has its own round-robin arbiter over the eight
+``4g`` to ``4g + 3``. Each bank has its own round-robin arbiter over the
 client ports, whose pointer moves past the last port granted. The grant is
 combinational, and a port's ``ready`` is the OR of its grants over all banks.
 A request to a group owned by sm_ntt is masked before arbitration, and the NTT
 lanes write the bank input registers directly, without arbitration.
+
+The number of client ports is the parameter ``CLIENTS``. sm_top has eight, as
+listed under Scratchpad ports, and sm_rot_top has nine, with sm_auto on port 8
+(``PORT_AUTO``). Every arbiter is ``CLIENTS`` requests wide, so a waiting port
+sees at most ``CLIENTS - 1`` other grants before its own. The unit bench runs
+the nine-port build as well as the three builds with eight.
 
 ===== ============================================================
 Cycle Client read accepted at t
@@ -656,6 +662,12 @@ KEYIP     ext, key0, key1 on ports 0 to 2  acc0, acc1 on port 3, or with
           ``acc_in``
 FINISH    acc, conv, c' on ports 0 to 2    out on port 3
 ========= ================================ ================================
+
+A FINISH pass with ``pass_skip_c`` set has no c'. Port 2 then issues no read,
+and sm_mac hands the core a zero word in its place, so the result is
+``(acc + H - conv) P_INV mod p``. The rotation engine sets the flag for the
+FINISH of acc1, and sm_top ties it low. sm_mac ignores the flag for other
+operations.
 
 A port holds its request in a register until it is granted and gives writes
 priority over reads. Returning data goes into an eight-word queue, and a read
@@ -1204,6 +1216,16 @@ and a status other than DONE also sets ``HALTED`` and HALT. An error response
 sets ``FATAL`` and leaves the indices, and after ``FATAL_CLEAR`` the frozen
 record, ``CYCLES`` included, is written to the same slot again. ``ACTIVE`` is
 high while an entry is pending or the state is not ``S_IDLE``.
+
+The ring engine also captures the ``GALOIS`` word (descriptor bytes 40 to 43,
+bits 95 to 64 of the second word) in ``S_FETCH_WAIT`` and hands it to sm_seq
+with the other command fields as ``cmd_galois``. sm_cmd checks neither the
+opcode nor this word, because what is valid depends on the engine and sm_seq
+validates both. At the 128-bit build sm_dma assembles the four descriptor beats
+into the same two words, so the capture does not depend on the bus width. The
+ID register returns the parameter ``ID_VALUE``, which defaults to
+``ID_MUL_ENGINE`` (``0x534D0100``). sm_rot_top sets it to ``ID_ROT_ENGINE``
+(``0x53520100``).
 
 ``RESUME`` only clears ``HALTED``, and ``FATAL_CLEAR`` only acts in ``S_FATAL``,
 so either one written in another state is lost. A halt raised in the same cycle
