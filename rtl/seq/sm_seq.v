@@ -3,12 +3,15 @@
 // then runs the microprogram that expands the command into passes. The passes
 // wait in per-unit queues until the slot scoreboard and the workspace ready
 // bits allow them. A DMA error aborts the units, and the status goes back to
-// sm_cmd once every pass has finished or been dropped.
+// sm_cmd once every pass has finished or been dropped. With ROTATION set it
+// runs the rotation opcodes instead, with the Galois element and its inverse
+// from sm_auto_galois and the automorphism passes queued for sm_auto.
 module sm_seq #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -22,6 +25,7 @@ module sm_seq #(
     input  [AXI_ADDR_W-1:0] cmd_addr_b,
     input  [AXI_ADDR_W-1:0] cmd_addr_key,
     input  [AXI_ADDR_W-1:0] cmd_addr_out,
+    input  [          31:0] cmd_galois,
     output                  cpl_valid,
     input                   cpl_ready,
     output [           1:0] cpl_status,
@@ -80,6 +84,7 @@ module sm_seq #(
     output [   31:0] mac_mu,
     output [   31:0] mac_half_p,
     output [   31:0] mac_p_inv,
+    output           mac_skip_c,
     input            mac_done,
 
     // column pass queue
@@ -92,6 +97,17 @@ module sm_seq #(
     output [AXI_ADDR_W-1:0] col_in_base,
     output [AXI_ADDR_W-1:0] col_out_base,
     input                   col_done,
+
+    // automorphism pass queue
+    output              auto_valid,
+    input               auto_ready,
+    output [       3:0] auto_src_slot,
+    output [       3:0] auto_dst_slot,
+    output [       4:0] auto_logn,
+    output [      31:0] auto_p,
+    output [LOGN_MAX:0] auto_h,
+    input               auto_done,
+    input               auto_idle,
 
     // errors and abort
     input  dma_err_valid,
@@ -125,6 +141,7 @@ module sm_seq #(
   localparam [ST_W-1:0] S_ABORT = 4'd9;
   localparam [ST_W-1:0] S_FLUSH = 4'd10;
   localparam [ST_W-1:0] S_CPL = 4'd11;
+  localparam [ST_W-1:0] S_GALOIS = 4'd12;
 
   // parameter set fields
   localparam CFG_LOGN = 0;
@@ -186,31 +203,37 @@ module sm_seq #(
   wire cmd_fire = cmd_valid && cmd_ready;
   wire is_mul = opcode_reg == OP_MUL;
   wire is_relin = opcode_reg == OP_MUL_RELIN;
+  wire is_rotation = (opcode_reg == OP_ROTATE) || (opcode_reg == OP_CONJ) ||
+                     (opcode_reg == OP_GALOIS);
 
   wire expand_ended;
+  wire galois_done;
   wire issue_drained;
-  wire units_idle = dma_idle && ntt_idle && mac_idle && col_idle;
+  wire units_idle = dma_idle && ntt_idle && mac_idle && col_idle && ((ROTATION == 0) || auto_idle);
 
   // field checks that need no digit split
   wire [5:0] q_end = {1'b0, q_first_reg} + {2'b00, l_reg};
   wire [5:0] b_end = {1'b0, b_first_reg} + {2'b00, k_reg};
-  wire bad_opcode = !is_mul && !is_relin;
+  wire bad_opcode = (ROTATION != 0) ? !is_rotation : (!is_mul && !is_relin);
   wire bad_logn = ({27'd0, logn_reg} < LOGN_MIN) || ({27'd0, logn_reg} > LOGN_MAX);
   wire bad_l = (l_reg == {CNT_W{1'b0}}) || ({{(32 - CNT_W) {1'b0}}, l_reg} > L_MAX);
   wire bad_dnum = (dnum_reg == {CNT_W{1'b0}}) || (dnum_reg > l_reg);
   wire bad_k = (k_reg == {CNT_W{1'b0}}) || ({{(32 - CNT_W) {1'b0}}, k_reg} > K_MAX);
   wire bad_t = (t_reg < 2) || (t_reg > T_MAX);
-  wire bad_runs = (q_end > ENTRIES) || (b_end > ENTRIES);
-  wire bad_align = (|addr_a_reg[PAGE_BITS-1:0]) || (|addr_b_reg[PAGE_BITS-1:0]) ||
+  // the rotation build uses neither t, k, the B run nor ADDR_B
+  wire bad_runs = (q_end > ENTRIES) || ((ROTATION == 0) && (b_end > ENTRIES));
+  wire bad_align = (|addr_a_reg[PAGE_BITS-1:0]) ||
+                   ((ROTATION == 0) && (|addr_b_reg[PAGE_BITS-1:0])) ||
                    (|addr_out_reg[PAGE_BITS-1:0]) ||
-                   (is_relin && (|addr_key_reg[PAGE_BITS-1:0]));
+                   ((is_relin || (ROTATION != 0)) && (|addr_key_reg[PAGE_BITS-1:0]));
   wire bad_first = bad_opcode || !set_valid_reg || bad_logn || bad_l || bad_dnum ||
-                   bad_k || bad_t || bad_runs || bad_align;
+                   ((ROTATION == 0) && (bad_k || bad_t)) || bad_runs || bad_align;
 
   // checks after the split
   wire [5:0] p_end = {1'b0, p_first_reg} + {2'b00, alpha_reg};
   wire [13:0] dir_end = {1'b0, consts_reg} + 14'd4 + {10'd0, dnum_reg};
-  wire bad_second = (p_end > ENTRIES) || (dir_end > CONST_DEPTH);
+  wire bad_galois;
+  wire bad_second = (p_end > ENTRIES) || (dir_end > CONST_DEPTH) || bad_galois;
 
   // layout in limbs
   wire [7:0] span_tensor = {4'd0, l_reg} + {4'd0, k_reg};
@@ -257,7 +280,12 @@ module sm_seq #(
           end
         end
         S_LAYOUT: begin
-          state_reg <= S_START;
+          state_reg <= (ROTATION != 0) ? S_GALOIS : S_START;
+        end
+        S_GALOIS: begin
+          if (galois_done) begin
+            state_reg <= S_START;
+          end
         end
         S_START: begin
           state_reg <= S_RUN;
@@ -362,12 +390,65 @@ module sm_seq #(
       reg_ext_reg <= {2'b00, k_reg, 2'b00} + span_tensor + {span_tensor[6:0], 1'b0} +
                      {4'd0, k_reg} + {3'd0, k_reg, 1'b0} +
                      {4'd0, l_reg} + {3'd0, l_reg, 1'b0};
+      // rotation: AC1, AC0, then EXT, and FINISH takes sigma_g(c0) from AC0 as c'
+      if (ROTATION != 0) begin
+        reg_cp_reg  <= {4'd0, l_reg};
+        reg_ext_reg <= {3'd0, l_reg, 1'b0};
+      end
     end
     if (state_reg == S_LAYOUT) begin
       reg_accp_reg <= reg_ext_reg + ext_limbs;
       reg_conv_reg <= reg_ext_reg + ext_limbs + {3'd0, alpha_reg, 1'b0};
     end
   end
+
+  // Galois element checks and g, h for the rotation build
+  generate
+    if (ROTATION != 0) begin : g_galois
+      reg  [GALOIS_W-1:0] galois_reg;
+      reg  [GALOIS_W-1:0] step_abs_reg;
+      wire [  LOGN_MAX:0] galois_g;
+
+      always @(posedge clk) begin
+        if (cmd_fire) begin
+          galois_reg <= cmd_galois;
+        end
+        if (state_reg == S_LATCH) begin
+          step_abs_reg <= galois_reg[GALOIS_W-1] ? -galois_reg : galois_reg;
+        end
+      end
+
+      // bits at or above N/2 for the step, at or above 2N for g
+      wire [GALOIS_W-1:0] step_mask = {GALOIS_W{1'b1}} << (logn_reg - 5'd1);
+      wire [GALOIS_W-1:0] g_mask = {GALOIS_W{1'b1}} << (logn_reg + 5'd1);
+      wire bad_step = (opcode_reg == OP_ROTATE) && (|(step_abs_reg & step_mask));
+      wire bad_g = (opcode_reg == OP_GALOIS) && (!galois_reg[0] || (|(galois_reg & g_mask)));
+
+      assign bad_galois = bad_step || bad_g;
+
+      sm_auto_galois #(
+          .LOGN_MAX(LOGN_MAX)
+      ) u_galois (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .start (state_reg == S_LAYOUT),
+          .opcode(opcode_reg),
+          .arg   (galois_reg),
+          .logn  (logn_reg),
+          .done  (galois_done),
+          .g     (galois_g),
+          .h     (auto_h)
+      );
+
+      // g itself is not needed once h is known
+      wire unused_galois_g = |galois_g;
+    end else begin : g_no_galois
+      assign bad_galois  = 1'b0;
+      assign galois_done = 1'b0;
+      assign auto_h      = {(LOGN_MAX + 1) {1'b0}};
+      wire unused_galois = (|cmd_galois) || auto_idle || is_rotation;
+    end
+  endgenerate
 
   // expansion and issue
   wire          pr_valid;
@@ -403,7 +484,8 @@ module sm_seq #(
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
       .BUTTERFLIES(BUTTERFLIES),
-      .AXI_ADDR_W (AXI_ADDR_W)
+      .AXI_ADDR_W (AXI_ADDR_W),
+      .ROTATION   (ROTATION)
   ) u_expand (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -460,7 +542,8 @@ module sm_seq #(
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
       .BUTTERFLIES(BUTTERFLIES),
-      .AXI_ADDR_W (AXI_ADDR_W)
+      .AXI_ADDR_W (AXI_ADDR_W),
+      .ROTATION   (ROTATION)
   ) u_issue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -531,6 +614,7 @@ module sm_seq #(
       .mac_mu       (mac_mu),
       .mac_half_p   (mac_half_p),
       .mac_p_inv    (mac_p_inv),
+      .mac_skip_c   (mac_skip_c),
       .mac_done     (mac_done),
       .col_valid    (col_valid),
       .col_ready    (col_ready),
@@ -540,6 +624,12 @@ module sm_seq #(
       .col_in_base  (col_in_base),
       .col_out_base (col_out_base),
       .col_done     (col_done),
+      .auto_valid   (auto_valid),
+      .auto_ready   (auto_ready),
+      .auto_src_slot(auto_src_slot),
+      .auto_dst_slot(auto_dst_slot),
+      .auto_p       (auto_p),
+      .auto_done    (auto_done),
       .drained      (issue_drained),
       .ws_ready     (ws_ready)
   );
@@ -552,5 +642,6 @@ module sm_seq #(
   assign ntt_logn   = logn_reg;
   assign mac_logn   = logn_reg;
   assign col_logn   = logn_reg;
+  assign auto_logn  = logn_reg;
 
 endmodule

@@ -3,11 +3,13 @@
 // one pass, following the slot plan: the tensor operands of an index sit in
 // slots 0-3 or 4-7 by index parity, the key-switching operands in the quad
 // 0-3 plus an accumulator pair (4-5 or 6-7 by parity), and the finish
-// operands in slots 8 and 9.
+// operands in slots 8 and 9. The rotation build moves input limbs through
+// sm_auto in slot pairs 6-7 and 8-9 by index parity.
 module sm_seq_decode #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
-    parameter BUTTERFLIES = 16
+    parameter BUTTERFLIES = 16,
+    parameter ROTATION = 0
 ) (
     input       is_mul,
     input [3:0] prm_l,
@@ -109,6 +111,15 @@ module sm_seq_decode #(
 
   localparam [3:0] SLOT_FIN0 = 4'd8;
   localparam [3:0] SLOT_FIN1 = 4'd9;
+
+  // automorphism source by index parity, the result in the next slot
+  function automatic [3:0] f_auto_slot;
+    input par;
+    input dst;
+    begin
+      f_auto_slot = (par ? 4'd8 : 4'd6) | {3'd0, dst};
+    end
+  endfunction
 
   // key-switching operand kk of digit dd of a chunk
   function automatic [3:0] f_key_slot;
@@ -280,7 +291,7 @@ module sm_seq_decode #(
         d_unit      = UNIT_COL;
         d_col_kind  = COL_MODUP;
         d_col_digit = cap_poly;
-        d_limb0     = reg_cp + {l8[6:0], 1'b0} + m_start;
+        d_limb0     = (ROTATION != 0) ? m_start : reg_cp + {l8[6:0], 1'b0} + m_start;
         d_count0    = m_size;
         d_limb1     = reg_ext + f_mul(m_digit, span_k8);
         d_count1    = span_k8;
@@ -362,6 +373,9 @@ module sm_seq_decode #(
           16'd0, f_acc_slot(par, cap_arg[0]), SLOT_FIN1, SLOT_FIN0, f_acc_slot(par, cap_arg[0])
         };
         d_rd_mask = f_onehot(SLOT_FIN0) | f_onehot(SLOT_FIN1);
+        if ((ROTATION != 0) && cap_arg[0]) begin
+          d_rd_mask = f_onehot(SLOT_FIN0);
+        end
         d_wr_mask = f_onehot(f_acc_slot(par, cap_arg[0]));
       end
       T_FSTORE: begin
@@ -370,6 +384,33 @@ module sm_seq_decode #(
         d_rd_mask = f_onehot(d_slot);
         d_base0   = BASE_OUT;
         d_limb0   = (cap_arg[0] ? l8 : 8'd0) + k_limb;
+      end
+      T_ALOAD: begin
+        if (ROTATION != 0) begin
+          d_unit    = UNIT_LOAD;
+          d_slot    = f_auto_slot(par, 1'b0);
+          d_wr_mask = f_onehot(d_slot);
+          d_base0   = BASE_A;
+          d_limb0   = (cap_arg[0] ? l8 : 8'd0) + idx8;
+        end
+      end
+      T_AUTO: begin
+        if (ROTATION != 0) begin
+          d_unit      = UNIT_AUTO;
+          d_slot      = f_auto_slot(par, 1'b1);
+          d_entry     = q_first + idx;
+          d_mac_slots = {24'd0, f_auto_slot(par, 1'b1), f_auto_slot(par, 1'b0)};
+          d_rd_mask   = f_onehot(f_auto_slot(par, 1'b0));
+          d_wr_mask   = f_onehot(d_slot);
+        end
+      end
+      T_ASTORE: begin
+        if (ROTATION != 0) begin
+          d_unit    = UNIT_STORE;
+          d_slot    = f_auto_slot(par, 1'b1);
+          d_rd_mask = f_onehot(d_slot);
+          d_limb0   = (cap_arg[0] ? 8'd0 : reg_cp) + idx8;
+        end
       end
       default: begin
       end

@@ -7,7 +7,8 @@ module sm_seq_expand #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -81,10 +82,13 @@ module sm_seq_expand #(
   reg  [      1:0] chunk_reg;
   reg              digit_reg;
   reg  [      2:0] poly_reg;
+  reg  [      5:0] digit_end_reg;
 
   wire [UOP_W-1:0] uop;
 
-  sm_seq_rom u_rom (
+  sm_seq_rom #(
+      .ROTATION(ROTATION)
+  ) u_rom (
       .pc (pc_reg),
       .uop(uop)
   );
@@ -114,21 +118,27 @@ module sm_seq_expand #(
   wire              prefetched = first_chunk && !first_index && (!digit_reg || (u_arg == 2'd0));
   wire              hoisted = first_chunk && first_index && (u_arg != 2'd0);
 
+  // rotation: the limb after the current MODUP digit, and the size of the next digit
+  wire [       5:0] poly_step = {3'd0, poly_reg} + 6'd1;
+  wire [       5:0] next_size = {2'b00, digit_small} + {5'd0, poly_step < {2'b00, digit_extra}};
+  wire              digit_end = (ROTATION != 0) && (index_inc == digit_end_reg);
+
   reg               cond_true;
   always @(*) begin
     case (u_cond)
-      CD_TRUE:  cond_true = 1'b1;
-      CD_MUL:   cond_true = is_mul;
+      CD_TRUE: cond_true = 1'b1;
+      CD_MUL: cond_true = is_mul;
       CD_TLEAD: cond_true = index_ext < span_tensor;
-      CD_LAG:   cond_true = index_reg != {IDX_W{1'b0}};
+      CD_LAG: cond_true = index_reg != {IDX_W{1'b0}};
       CD_KLEAD: cond_true = index_ext < span_key;
-      CD_LAGP:  cond_true = index_dec < {2'b00, prm_alpha};
+      CD_LAGP: cond_true = index_dec < {2'b00, prm_alpha};
       CD_LASTP: cond_true = index_ext == {2'b00, prm_alpha};
       CD_NEXTK: cond_true = index_inc < span_key;
       CD_DNUM2: cond_true = prm_dnum > 4'd1;
       CD_KLOAD: cond_true = !(prefetched || hoisted);
-      CD_KNTT:  cond_true = !hoisted;
-      default:  cond_true = 1'b0;
+      CD_KNTT: cond_true = !hoisted;
+      CD_DIGEND: cond_true = digit_end;
+      default: cond_true = 1'b0;
     endcase
   end
 
@@ -146,6 +156,7 @@ module sm_seq_expand #(
       B_KEY:    loop_bound = span_key + 6'd1;
       B_DNUM:   loop_bound = {2'b00, prm_dnum};
       B_CHUNKS: loop_bound = {3'd0, chunks};
+      B_QL:     loop_bound = (ROTATION != 0) ? {2'b00, prm_l} : {4'd0, chunk_digits};
       default:  loop_bound = {4'd0, chunk_digits};
     endcase
   end
@@ -206,6 +217,18 @@ module sm_seq_expand #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      digit_end_reg <= 6'd0;
+    end else if (step && (u_var == V_POLY)) begin
+      if (u_ctl == CTL_LOOP) begin
+        digit_end_reg <= {2'b00, prm_alpha};
+      end else if (u_ctl == CTL_NEXT) begin
+        digit_end_reg <= digit_end_reg + next_size;
+      end
+    end
+  end
+
   // stage 1: template and counters
   reg [TMPL_W-1:0] cap_tmpl_reg;
   reg [       1:0] cap_arg_reg;
@@ -260,7 +283,8 @@ module sm_seq_expand #(
   sm_seq_decode #(
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
-      .BUTTERFLIES(BUTTERFLIES)
+      .BUTTERFLIES(BUTTERFLIES),
+      .ROTATION   (ROTATION)
   ) u_decode (
       .is_mul      (is_mul),
       .prm_l       (prm_l),

@@ -3,12 +3,14 @@
 // counts of their slots. Each queue offers its head once the slot counts and
 // the workspace ready bits allow it. NTT and MAC heads fetch their prime
 // constants through table port A when they load. LOAD and STORE heads go out
-// through sm_seq_xfer, and sm_seq_retire counts the completions.
+// through sm_seq_xfer, and sm_seq_retire counts the completions. The rotation
+// build adds a queue of automorphism passes for sm_auto.
 module sm_seq_issue #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter ROTATION = 0
 ) (
     input        clk,
     input        rst_n,
@@ -89,6 +91,7 @@ module sm_seq_issue #(
     output [31:0] mac_mu,
     output [31:0] mac_half_p,
     output [31:0] mac_p_inv,
+    output        mac_skip_c,
     input         mac_done,
 
     // column passes
@@ -100,6 +103,14 @@ module sm_seq_issue #(
     output [AXI_ADDR_W-1:0] col_in_base,
     output [AXI_ADDR_W-1:0] col_out_base,
     input                   col_done,
+
+    // automorphism passes
+    output        auto_valid,
+    input         auto_ready,
+    output [ 3:0] auto_src_slot,
+    output [ 3:0] auto_dst_slot,
+    output [31:0] auto_p,
+    input         auto_done,
 
     output         drained,
     output [255:0] ws_ready
@@ -157,6 +168,14 @@ module sm_seq_issue #(
   localparam C_HI1 = C_LO1 + LIMB_W;
   localparam COL_W = C_HI1 + LIMB_W;
 
+  localparam A_SRC = 0;
+  localparam A_DST = 4;
+  localparam A_ENTRY = 8;
+  localparam A_RECS = 13;
+  localparam A_RECW = A_RECS + CW;
+  localparam A_RECR = A_RECW + CW;
+  localparam AUTO_W = A_RECR + CW;
+
   // scoreboard
   wire [NS*CW-1:0] wr_app;
   wire [NS*CW-1:0] rd_app;
@@ -185,15 +204,19 @@ module sm_seq_issue #(
   wire to_ld = pr_unit == UNIT_LOAD;
   wire to_st = pr_unit == UNIT_STORE;
   wire to_col = pr_unit == UNIT_COL;
+  wire to_auto = (ROTATION != 0) && (pr_unit == UNIT_AUTO);
   wire ntt_in_ready;
   wire mac_in_ready;
   wire ld_in_ready;
   wire st_in_ready;
   wire col_in_ready;
+  wire auto_in_ready;
+  wire auto_head_load;
+  wire [4:0] auto_next_entry;
 
   assign pr_ready = (to_ntt && ntt_in_ready) || (to_mac && mac_in_ready) ||
                     (to_ld && ld_in_ready) || (to_st && st_in_ready) ||
-                    (to_col && col_in_ready);
+                    (to_col && col_in_ready) || (to_auto && auto_in_ready);
   wire append = pr_valid && pr_ready;
 
   wire [CW-1:0] rec_w = f_count(wr_app, pr_slot);
@@ -215,6 +238,12 @@ module sm_seq_issue #(
   wire [ST_W-1:0] st_in = {rec_w, pr_lo0, pr_ws0, pr_addr0, pr_slot};
   wire [COL_W-1:0] col_in = {
     pr_hi1, pr_lo1, pr_ws1, pr_hi0, pr_lo0, pr_ws0, pr_addr1, pr_addr0, pr_col_digit, pr_col_kind
+  };
+
+  // an automorphism record carries its source slot in the first nibble
+  wire [3:0] pr_auto_src = pr_mac_slots[3:0];
+  wire [AUTO_W-1:0] auto_in = {
+    rec_r, rec_w, f_count(wr_app, pr_auto_src), pr_entry, pr_slot, pr_auto_src
   };
 
   sm_seq_sb #(
@@ -440,7 +469,8 @@ module sm_seq_issue #(
   reg [31:0] mac_half_p_reg;
   reg [31:0] mac_p_inv_reg;
 
-  assign tbl_entry = ntt_head_load ? ntt_next[N_ENTRY+:5] : mac_next[M_ENTRY+:5];
+  assign tbl_entry = ntt_head_load ? ntt_next[N_ENTRY+:5] :
+                     auto_head_load ? auto_next_entry : mac_next[M_ENTRY+:5];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -488,6 +518,13 @@ module sm_seq_issue #(
   assign col_dir      = dir;
   assign col_in_base  = col_head[C_IN+:AW];
   assign col_out_base = col_head[C_OUT+:AW];
+
+  // A FINISH that does not read its c' slot adds zero instead (acc1 of a rotation).
+  wire [NS-1:0] mac_rd_slots = mac_head[M_RD+:NS];
+  wire [3:0] mac_c_slot = mac_head[M_SLOTS+8+:4];
+
+  assign mac_skip_c = (ROTATION != 0) && (mac_head[M_OP+:2] == MAC_FINISH) &&
+                      !mac_rd_slots[mac_c_slot];
 
   // LOAD and STORE on sm_dma port 0, always whole limbs
   localparam [LOGN_MAX-3:0] WORDS_MIN = 1 << (LOGN_MIN - 3);
@@ -538,6 +575,82 @@ module sm_seq_issue #(
       .busy         (xfer_busy)
   );
 
+  // automorphism queue, after NTT and MAC on the table port
+  wire auto_fl_ready;
+  wire auto_empty;
+
+  generate
+    if (ROTATION != 0) begin : g_auto
+      wire [AUTO_W-1:0] auto_next;
+      wire auto_head_valid;
+      wire [AUTO_W-1:0] auto_head;
+      wire auto_ok;
+      reg auto_cap_reg;
+      reg [31:0] auto_p_reg;
+
+      sm_seq_queue #(
+          .WIDTH     (AUTO_W),
+          .DEPTH_LOG2(2)
+      ) u_auto_q (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .flush     (flush),
+          .in_valid  (pr_valid && to_auto),
+          .in_ready  (auto_in_ready),
+          .in_data   (auto_in),
+          .next_data (auto_next),
+          .load_en   (!ntt_head_load && !mac_head_load),
+          .head_load (auto_head_load),
+          .head_valid(auto_head_valid),
+          .head_data (auto_head),
+          .head_ok   (auto_ok),
+          .enable    (run && auto_fl_ready),
+          .out_valid (auto_valid),
+          .out_ready (auto_ready),
+          .empty     (auto_empty)
+      );
+
+      assign auto_src_slot = auto_head[A_SRC+:4];
+      assign auto_dst_slot = auto_head[A_DST+:4];
+      wire [CW-1:0] src_writers = f_count(wr_cmp, auto_src_slot);
+      wire [CW-1:0] dst_writers = f_count(wr_cmp, auto_dst_slot);
+      wire [CW-1:0] dst_readers = f_count(rd_cmp, auto_dst_slot);
+
+      assign auto_ok = (src_writers == auto_head[A_RECS+:CW]) &&
+          (dst_writers == auto_head[A_RECW+:CW]) && (dst_readers == auto_head[A_RECR+:CW]);
+      assign auto_next_entry = auto_next[A_ENTRY+:5];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          auto_cap_reg <= 1'b0;
+        end else begin
+          auto_cap_reg <= auto_head_load;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (auto_cap_reg) begin
+          auto_p_reg <= tbl_p;
+        end
+      end
+
+      assign auto_p = auto_p_reg;
+
+      wire unused_auto_next = auto_head_valid || (|auto_next[AUTO_W-1:A_ENTRY+5]) ||
+                              (|auto_next[A_ENTRY-1:0]);
+    end else begin : g_no_auto
+      assign auto_in_ready   = 1'b0;
+      assign auto_head_load  = 1'b0;
+      assign auto_next_entry = 5'd0;
+      assign auto_valid      = 1'b0;
+      assign auto_src_slot   = 4'd0;
+      assign auto_dst_slot   = 4'd0;
+      assign auto_p          = 32'd0;
+      assign auto_empty      = 1'b1;
+      wire unused_auto = auto_ready || auto_done || (|auto_in) || auto_fl_ready;
+    end
+  endgenerate
+
   // retirement of accepted passes
   wire ws_set_range;
   wire [LIMB_W-1:0] ws_set_lo;
@@ -546,35 +659,41 @@ module sm_seq_issue #(
 
   sm_seq_retire #(
       .SLOTS    (NS),
-      .LIMB_BITS(LIMB_W)
+      .LIMB_BITS(LIMB_W),
+      .ROTATION (ROTATION)
   ) u_retire (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .track       (track),
-      .ntt_fire    (ntt_valid && ntt_ready),
-      .ntt_slot    (ntt_h_slot),
-      .ntt_fl_ready(ntt_fl_ready),
-      .mac_fire    (mac_valid && mac_ready),
-      .mac_rd_mask (mac_head[M_RD+:NS]),
-      .mac_wr_mask (mac_head[M_WR+:NS]),
-      .mac_fl_ready(mac_fl_ready),
-      .col_fire    (col_valid && col_ready),
-      .col_ws      (col_head[C_WS1]),
-      .col_lo      (col_head[C_LO1+:LIMB_W]),
-      .col_hi      (col_head[C_HI1+:LIMB_W]),
-      .col_fl_ready(col_fl_ready),
-      .ntt_done    (ntt_done),
-      .mac_done    (mac_done),
-      .col_done    (col_done),
-      .ld_back     (ld_back),
-      .st_back     (st_back),
-      .done_wr     (done_wr),
-      .done_rd     (done_rd),
-      .ws_set_range(ws_set_range),
-      .ws_set_lo   (ws_set_lo),
-      .ws_set_hi   (ws_set_hi),
-      .busy        (retire_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .track        (track),
+      .ntt_fire     (ntt_valid && ntt_ready),
+      .ntt_slot     (ntt_h_slot),
+      .ntt_fl_ready (ntt_fl_ready),
+      .mac_fire     (mac_valid && mac_ready),
+      .mac_rd_mask  (mac_head[M_RD+:NS]),
+      .mac_wr_mask  (mac_head[M_WR+:NS]),
+      .mac_fl_ready (mac_fl_ready),
+      .col_fire     (col_valid && col_ready),
+      .col_ws       (col_head[C_WS1]),
+      .col_lo       (col_head[C_LO1+:LIMB_W]),
+      .col_hi       (col_head[C_HI1+:LIMB_W]),
+      .col_fl_ready (col_fl_ready),
+      .auto_fire    (auto_valid && auto_ready),
+      .auto_src     (auto_src_slot),
+      .auto_dst     (auto_dst_slot),
+      .auto_fl_ready(auto_fl_ready),
+      .ntt_done     (ntt_done),
+      .mac_done     (mac_done),
+      .col_done     (col_done),
+      .auto_done    (auto_done),
+      .ld_back      (ld_back),
+      .st_back      (st_back),
+      .done_wr      (done_wr),
+      .done_rd      (done_rd),
+      .ws_set_range (ws_set_range),
+      .ws_set_lo    (ws_set_lo),
+      .ws_set_hi    (ws_set_hi),
+      .busy         (retire_busy)
   );
 
   // workspace ready bits
@@ -598,7 +717,7 @@ module sm_seq_issue #(
       .ready        (ws_ready)
   );
 
-  assign drained = ntt_empty && mac_empty && ld_empty && st_empty && col_empty &&
+  assign drained = ntt_empty && mac_empty && ld_empty && st_empty && col_empty && auto_empty &&
                    !retire_busy && !xfer_busy;
 
 endmodule

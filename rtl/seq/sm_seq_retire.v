@@ -5,7 +5,8 @@
 // completion sets the ready bits of its output limbs.
 module sm_seq_retire #(
     parameter SLOTS = 10,
-    parameter LIMB_BITS = 8
+    parameter LIMB_BITS = 8,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -25,11 +26,16 @@ module sm_seq_retire #(
     input  [LIMB_BITS-1:0] col_lo,
     input  [LIMB_BITS-1:0] col_hi,
     output                 col_fl_ready,
+    input                  auto_fire,
+    input  [          3:0] auto_src,
+    input  [          3:0] auto_dst,
+    output                 auto_fl_ready,
 
     // completions
     input             ntt_done,
     input             mac_done,
     input             col_done,
+    input             auto_done,
     input [SLOTS-1:0] ld_back,
     input [SLOTS-1:0] st_back,
 
@@ -103,7 +109,44 @@ module sm_seq_retire #(
       .count    (col_fl_count)
   );
 
-  wire unused_fl = (|ntt_fl_count) || (|mac_fl_count) || (|col_fl_count);
+  wire       unused_fl = (|ntt_fl_count) || (|mac_fl_count) || (|col_fl_count);
+
+  // automorphism passes: read the source slot, write the destination
+  wire       auto_retire;
+  wire       auto_fl_valid;
+  wire [3:0] auto_fl_src;
+  wire [3:0] auto_fl_dst;
+
+  generate
+    if (ROTATION != 0) begin : g_auto
+      wire [2:0] auto_fl_count;
+
+      sm_fifo #(
+          .WIDTH     (8),
+          .DEPTH_LOG2(2)
+      ) u_auto_fl (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (auto_fire),
+          .in_ready (auto_fl_ready),
+          .in_data  ({auto_dst, auto_src}),
+          .out_valid(auto_fl_valid),
+          .out_ready(auto_retire || flush),
+          .out_data ({auto_fl_dst, auto_fl_src}),
+          .count    (auto_fl_count)
+      );
+
+      assign auto_retire = track && auto_done;
+      wire unused_auto_fl = |auto_fl_count;
+    end else begin : g_no_auto
+      assign auto_fl_ready = 1'b0;
+      assign auto_fl_valid = 1'b0;
+      assign auto_fl_src   = 4'd0;
+      assign auto_fl_dst   = 4'd0;
+      assign auto_retire   = 1'b0;
+      wire unused_auto = auto_fire || (|auto_src) || (|auto_dst) || auto_done;
+    end
+  endgenerate
 
   // completions per slot
   genvar gs;
@@ -113,14 +156,16 @@ module sm_seq_retire #(
 
       assign done_wr[2*gs+:2] = {1'b0, ld_back[gs]} +
                                 {1'b0, ntt_retire && (ntt_fl_slot == SLOT)} +
-                                {1'b0, mac_retire && mac_fl_masks[SLOTS+gs]};
-      assign done_rd[2*gs+:2] = {1'b0, st_back[gs]} + {1'b0, mac_retire && mac_fl_masks[gs]};
+                                {1'b0, mac_retire && mac_fl_masks[SLOTS+gs]} +
+                                {1'b0, auto_retire && (auto_fl_dst == SLOT)};
+      assign done_rd[2*gs+:2] = {1'b0, st_back[gs]} + {1'b0, mac_retire && mac_fl_masks[gs]} +
+                                {1'b0, auto_retire && (auto_fl_src == SLOT)};
     end
   endgenerate
 
   assign ws_set_range = col_retire && col_fl_range[0];
   assign ws_set_lo    = col_fl_range[1+:LIMB_BITS];
   assign ws_set_hi    = col_fl_range[1+LIMB_BITS+:LIMB_BITS];
-  assign busy         = ntt_fl_valid || mac_fl_valid || col_fl_valid;
+  assign busy         = ntt_fl_valid || mac_fl_valid || col_fl_valid || auto_fl_valid;
 
 endmodule

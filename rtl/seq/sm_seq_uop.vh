@@ -26,6 +26,7 @@ localparam CD_NEXTK = 4'd8;
 localparam CD_DNUM2 = 4'd9;
 localparam CD_KLOAD = 4'd10;
 localparam CD_KNTT = 4'd11;
+localparam CD_DIGEND = 4'd12;
 
 // pass templates
 localparam TMPL_W = 5;
@@ -48,6 +49,9 @@ localparam T_PCONV = 5'd15;
 localparam T_FLOAD = 5'd16;
 localparam T_FINISH = 5'd17;
 localparam T_FSTORE = 5'd18;
+localparam T_ALOAD = 5'd19;
+localparam T_AUTO = 5'd20;
+localparam T_ASTORE = 5'd21;
 
 // loop counters
 localparam VAR_W = 2;
@@ -63,6 +67,7 @@ localparam B_KEY = 3'd1;
 localparam B_DNUM = 3'd2;
 localparam B_CHUNKS = 3'd3;
 localparam B_NDIG = 3'd4;
+localparam B_QL = 3'd5;
 
 // field positions
 localparam U_CTL = 0;
@@ -80,6 +85,7 @@ localparam UNIT_MAC = 3'd1;
 localparam UNIT_LOAD = 3'd2;
 localparam UNIT_STORE = 3'd3;
 localparam UNIT_COL = 3'd4;
+localparam UNIT_AUTO = 3'd5;
 
 // memory bases of a limb reference
 localparam BASE_W = 3;
