@@ -1,10 +1,12 @@
 // Bound checker of sm_seq. Handshake rules, the abort protocol, command
 // accounting, and two data-flow properties kept from the ports alone: a slot
 // is never accessed against a running writer, and a workspace limb is read
-// only after every write to it has finished.
+// only after every write to it has finished. In the rotation build every
+// input limb has been read before the first output write.
 module sm_seq_chk #(
     parameter LOGN_MAX   = 14,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter ROTATION   = 0
 ) (
     input clk,
     input rst_n,
@@ -48,6 +50,7 @@ module sm_seq_chk #(
     input [31:0] mac_mu,
     input [31:0] mac_half_p,
     input [31:0] mac_p_inv,
+    input        mac_skip_c,
     input        mac_done,
 
     input                  col_valid,
@@ -57,6 +60,16 @@ module sm_seq_chk #(
     input [AXI_ADDR_W-1:0] col_in_base,
     input [AXI_ADDR_W-1:0] col_out_base,
     input                  col_done,
+
+    input              auto_valid,
+    input              auto_ready,
+    input [       3:0] auto_src_slot,
+    input [       3:0] auto_dst_slot,
+    input [       4:0] auto_logn,
+    input [      31:0] auto_p,
+    input [LOGN_MAX:0] auto_h,
+    input              auto_done,
+    input              auto_idle,
 
     input dma_err_valid,
     input unit_abort,
@@ -86,6 +99,7 @@ module sm_seq_chk #(
   localparam ST_DONE = 2'd0;
   localparam MAC_TENSOR = 2'd0;
   localparam MAC_KEYIP = 2'd1;
+  localparam MAC_FINISH = 2'd2;
   localparam COL_LIFT = 3'd0;
   localparam COL_SCALE_A = 3'd1;
   localparam COL_SCALE_B = 3'd2;
@@ -96,6 +110,7 @@ module sm_seq_chk #(
   wire mac_fire = mac_valid && mac_ready;
   wire col_fire = col_valid && col_ready;
   wire x_fire = x_valid && x_ready;
+  wire auto_fire = auto_valid && auto_ready;
   wire cmd_fire = cmd_valid && cmd_ready;
   wire cpl_fire = cpl_valid && cpl_ready;
   wire track = running && !unit_abort;
@@ -125,6 +140,12 @@ module sm_seq_chk #(
     (x_valid && $stable(
       {x_write, x_addr, x_words, x_slot, x_word, x_tag}
   )));
+  a_auto_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    auto_valid && !auto_ready |=> unit_abort ||
+    (auto_valid && $stable(
+      {auto_src_slot, auto_dst_slot, auto_logn, auto_p, auto_h}
+  )));
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && !cpl_ready |=> cpl_valid && $stable(
@@ -134,12 +155,12 @@ module sm_seq_chk #(
   // abort: nothing offered, lowered only once every unit is idle
   a_abort_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    unit_abort |-> !ntt_valid && !mac_valid && !col_valid && !x_valid);
+    unit_abort |-> !ntt_valid && !mac_valid && !col_valid && !x_valid && !auto_valid);
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       unit_abort
   ) |-> $past(
-      dma_idle && ntt_idle && mac_idle && col_idle
+      dma_idle && ntt_idle && mac_idle && col_idle && (ROTATION == 0 || auto_idle)
   ));
   a_abort_cause :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(unit_abort) |-> $past(dma_err_valid));
@@ -161,7 +182,15 @@ module sm_seq_chk #(
   a_cpl_owned :
   assert property (@(posedge clk) !rst_n || !cpl_valid || cmd_open_reg);
   a_no_pass_idle :
-  assert property (@(posedge clk) !rst_n || cmd_open_reg || !(ntt_valid || mac_valid || col_valid || x_valid));
+  assert property (@(posedge clk)
+    !rst_n || cmd_open_reg || !(ntt_valid || mac_valid || col_valid || x_valid || auto_valid));
+
+  // only the rotation build runs automorphisms and FINISH without c'
+  a_auto_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) auto_valid |-> ROTATION != 0);
+  a_skip_c_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mac_valid && mac_skip_c |-> ROTATION != 0 && mac_op == MAC_FINISH);
 
   // slot shadow: a writer excludes every other access
   reg [NS-1:0] sh_writer;
@@ -175,6 +204,10 @@ module sm_seq_chk #(
   reg [2:0]    mac_fl_rptr;
   reg [NS-1:0] ld_busy;
   reg [NS-1:0] st_busy;
+  reg [3:0]    auto_fl_src [0:FL_DEPTH-1];
+  reg [3:0]    auto_fl_dst [0:FL_DEPTH-1];
+  reg [2:0]    auto_fl_wptr;
+  reg [2:0]    auto_fl_rptr;
 
   function automatic [NS-1:0] f_onehot(input [3:0] slot);
     f_onehot = (slot < NS) ? (NS'(1) << slot) : '0;
@@ -196,7 +229,7 @@ module sm_seq_chk #(
   endfunction
 
   function automatic [NS-1:0] f_mac_rd(input [1:0] op, input [31:0] slots, input [1:0] ndig,
-                                       input acc_in);
+                                       input acc_in, input skip_c);
     f_mac_rd = '0;
     if (op == MAC_TENSOR) begin
       for (int i = 0; i < 4; i++) f_mac_rd = f_mac_rd | f_onehot(f_nib(slots, i));
@@ -206,7 +239,7 @@ module sm_seq_chk #(
       end
       if (acc_in) f_mac_rd = f_mac_rd | f_onehot(f_nib(slots, 6)) | f_onehot(f_nib(slots, 7));
     end else begin
-      for (int i = 0; i < 3; i++) f_mac_rd = f_mac_rd | f_onehot(f_nib(slots, i));
+      for (int i = 0; i < (skip_c ? 2 : 3); i++) f_mac_rd = f_mac_rd | f_onehot(f_nib(slots, i));
     end
     f_mac_rd = f_mac_rd & ~f_mac_wr(op, slots);
   endfunction
@@ -220,7 +253,7 @@ module sm_seq_chk #(
     end
   endfunction
 
-  wire [  NS-1:0] mac_rd_now = f_mac_rd(mac_op, mac_slots, mac_ndig, mac_acc_in);
+  wire [  NS-1:0] mac_rd_now = f_mac_rd(mac_op, mac_slots, mac_ndig, mac_acc_in, mac_skip_c);
   wire [  NS-1:0] mac_wr_now = f_mac_wr(mac_op, mac_slots);
   wire [  NS-1:0] ntt_now = f_onehot(ntt_slot);
   wire [  NS-1:0] x_now = f_onehot(x_slot);
@@ -229,6 +262,10 @@ module sm_seq_chk #(
   wire [  NS-1:0] mac_ret_wr = mac_fl_wr[mac_fl_rptr];
   wire [  NS-1:0] ld_ret = (track && x_rd_done) ? f_onehot(x_rd_done_tag[3:0]) : '0;
   wire [  NS-1:0] st_ret = (track && x_wr_done) ? f_onehot(x_wr_done_tag[3:0]) : '0;
+  wire [  NS-1:0] auto_rd_now = f_onehot(auto_src_slot);
+  wire [  NS-1:0] auto_wr_now = f_onehot(auto_dst_slot);
+  wire [  NS-1:0] auto_ret_rd = (track && auto_done) ? f_onehot(auto_fl_src[auto_fl_rptr]) : '0;
+  wire [  NS-1:0] auto_ret_wr = (track && auto_done) ? f_onehot(auto_fl_dst[auto_fl_rptr]) : '0;
 
   wire [NS*4-1:0] readers_flat;
   genvar g;
@@ -240,8 +277,9 @@ module sm_seq_chk #(
 
   // the accesses of passes starting in the same cycle must not clash either
   wire [NS-1:0] start_wr = (ntt_fire ? ntt_now : '0) | (mac_fire ? mac_wr_now : '0) |
-                           (x_fire && !x_write ? x_now : '0);
-  wire [NS-1:0] start_rd = (mac_fire ? mac_rd_now : '0) | (x_fire && x_write ? x_now : '0);
+                           (x_fire && !x_write ? x_now : '0) | (auto_fire ? auto_wr_now : '0);
+  wire [NS-1:0] start_rd = (mac_fire ? mac_rd_now : '0) | (x_fire && x_write ? x_now : '0) |
+                           (auto_fire ? auto_rd_now : '0);
 
   a_slot_ntt :
   assert property (@(posedge clk) disable iff (!rst_n) ntt_fire |-> !f_clash(
@@ -255,6 +293,17 @@ module sm_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) x_fire |-> !f_clash(
       x_write ? x_now : '0, x_write ? '0 : x_now, sh_writer, readers_flat
   ));
+  a_slot_auto :
+  assert property (@(posedge clk) disable iff (!rst_n) auto_fire |-> !f_clash(
+      auto_rd_now, auto_wr_now, sh_writer, readers_flat
+  ) && auto_src_slot != auto_dst_slot);
+  a_slot_auto_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    auto_fire |->
+    (auto_wr_now & ((ntt_fire ? ntt_now : '0) | (mac_fire ? (mac_rd_now | mac_wr_now) : '0) |
+                    (x_fire ? x_now : '0))) == '0 &&
+    (auto_rd_now & ((ntt_fire ? ntt_now : '0) | (mac_fire ? mac_wr_now : '0) |
+                    (x_fire && !x_write ? x_now : '0))) == '0);
   a_slot_same_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ntt_fire ? 1 : 0) + (mac_fire ? 1 : 0) + (x_fire ? 1 : 0) > 1 |->
@@ -270,6 +319,9 @@ module sm_seq_chk #(
   a_mac_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
     track && mac_done |-> mac_fl_wptr != mac_fl_rptr);
+  a_auto_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track && auto_done |-> auto_fl_wptr != auto_fl_rptr);
   a_rd_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
     track && x_rd_done |-> !x_rd_done_tag[7] && (ld_busy & ld_ret) != '0);
@@ -285,13 +337,15 @@ module sm_seq_chk #(
 
   always @(posedge clk) begin
     if (!rst_n || cmd_fire || unit_abort) begin
-      sh_writer   <= '0;
-      ntt_fl_wr   <= '0;
-      ntt_fl_rd   <= '0;
-      mac_fl_wptr <= '0;
-      mac_fl_rptr <= '0;
-      ld_busy     <= '0;
-      st_busy     <= '0;
+      sh_writer    <= '0;
+      ntt_fl_wr    <= '0;
+      ntt_fl_rd    <= '0;
+      mac_fl_wptr  <= '0;
+      mac_fl_rptr  <= '0;
+      auto_fl_wptr <= '0;
+      auto_fl_rptr <= '0;
+      ld_busy      <= '0;
+      st_busy      <= '0;
       for (int s = 0; s < NS; s++) sh_readers[s] <= '0;
     end else begin
       if (ntt_fire) begin
@@ -309,14 +363,23 @@ module sm_seq_chk #(
       if (track && mac_done) begin
         mac_fl_rptr <= mac_fl_rptr + 1'b1;
       end
+      if (auto_fire) begin
+        auto_fl_src[auto_fl_wptr] <= auto_src_slot;
+        auto_fl_dst[auto_fl_wptr] <= auto_dst_slot;
+        auto_fl_wptr <= auto_fl_wptr + 1'b1;
+      end
+      if (track && auto_done) begin
+        auto_fl_rptr <= auto_fl_rptr + 1'b1;
+      end
       ld_busy <= (ld_busy & ~ld_ret) | (x_fire && !x_write ? x_now : '0);
       st_busy <= (st_busy & ~st_ret) | (x_fire && x_write ? x_now : '0);
       sh_writer <= (sh_writer & ~((track && ntt_done ? ntt_ret : '0) |
-                                  (track && mac_done ? mac_ret_wr : '0) | ld_ret)) | start_wr;
+                                  (track && mac_done ? mac_ret_wr : '0) | ld_ret | auto_ret_wr)) |
+                   start_wr;
       for (int s = 0; s < NS; s++) begin
         sh_readers[s] <= sh_readers[s] + (start_rd[s] ? 4'd1 : 4'd0) -
                          (track && mac_done && mac_ret_rd[s] ? 4'd1 : 4'd0) -
-                         (st_ret[s] ? 4'd1 : 4'd0);
+                         (st_ret[s] ? 4'd1 : 4'd0) - (auto_ret_rd[s] ? 4'd1 : 4'd0);
       end
     end
   end
@@ -443,9 +506,42 @@ module sm_seq_chk #(
     end
   end
 
+  // rotation: every input limb read before the first output write
+  reg [4:0] input_issued_reg;
+  reg [4:0] input_done_reg;
+  reg [NS-1:0] ld_input_reg;
+  wire [AW-1:0] input_end = sm_seq.addr_a_reg + ((AW'(prm_l) << 1) << (logn + 5'd2));
+  wire input_load = x_fire && !x_write && x_addr >= sm_seq.addr_a_reg && x_addr < input_end;
+  wire input_back = track && x_rd_done && ld_input_reg[x_rd_done_tag[3:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n || cmd_fire) begin
+      input_issued_reg <= '0;
+      input_done_reg   <= '0;
+      ld_input_reg     <= '0;
+    end else begin
+      if (input_load) begin
+        input_issued_reg <= input_issued_reg + 1'b1;
+      end
+      if (input_back) begin
+        input_done_reg <= input_done_reg + 1'b1;
+      end
+      if (x_fire && !x_write) begin
+        ld_input_reg[x_slot] <= input_load;
+      end
+    end
+  end
+
+  a_input_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ROTATION != 0 && x_fire && x_write && !f_in_ws(
+      x_addr
+  ) |-> input_issued_reg == 5'(prm_l) * 5'd2 && input_done_reg == 5'(prm_l) * 5'd2);
+
   // DONE only once every pass has finished
   wire outstanding = (ntt_fl_wr != ntt_fl_rd) || (mac_fl_wptr != mac_fl_rptr) ||
-                     (col_fl_wptr != col_fl_rptr) || (ld_busy != '0) || (st_busy != '0);
+                     (col_fl_wptr != col_fl_rptr) || (ld_busy != '0) || (st_busy != '0) ||
+                     (auto_fl_wptr != auto_fl_rptr);
 
   a_done_complete :
   assert property (@(posedge clk) !rst_n || !(cpl_valid && cpl_status == ST_DONE) || !outstanding);
@@ -613,11 +709,36 @@ module sm_seq_chk #(
   c_keyip_two_digits_acc :
   cover property (@(posedge clk) disable iff (!rst_n) key_fire && mac_ndig == 2'd2 && mac_acc_in);
 
+  // rotation build
+  localparam [7:0] OPCODE_ROTATE = 8'd3;
+  localparam [7:0] OPCODE_CONJ = 8'd4;
+  localparam [7:0] OPCODE_GALOIS = 8'd5;
+
+  c_op_rotate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cmd_fire && sm_seq.cmd_opcode == OPCODE_ROTATE);
+  c_op_conj :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_fire && sm_seq.cmd_opcode == OPCODE_CONJ);
+  c_op_galois :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cmd_fire && sm_seq.cmd_opcode == OPCODE_GALOIS);
+  c_bad_galois :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    check_second && sm_seq.bad_galois && !p_run_bad && !directory_bad);
+  c_finish_skip_c :
+  cover property (@(posedge clk) disable iff (!rst_n) mac_fire && mac_skip_c);
+  c_auto_with_ntt :
+  cover property (@(posedge clk) disable iff (!rst_n) auto_fire && !ntt_idle);
+  c_output_over_input :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    x_fire && x_write && x_addr >= sm_seq.addr_a_reg && x_addr < input_end);
+
 endmodule
 
 bind sm_seq sm_seq_chk #(
     .LOGN_MAX  (LOGN_MAX),
-    .AXI_ADDR_W(AXI_ADDR_W)
+    .AXI_ADDR_W(AXI_ADDR_W),
+    .ROTATION  (ROTATION)
 ) u_sm_seq_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -657,6 +778,7 @@ bind sm_seq sm_seq_chk #(
     .mac_mu       (mac_mu),
     .mac_half_p   (mac_half_p),
     .mac_p_inv    (mac_p_inv),
+    .mac_skip_c   (mac_skip_c),
     .mac_done     (mac_done),
     .col_valid    (col_valid),
     .col_ready    (col_ready),
@@ -665,6 +787,15 @@ bind sm_seq sm_seq_chk #(
     .col_in_base  (col_in_base),
     .col_out_base (col_out_base),
     .col_done     (col_done),
+    .auto_valid   (auto_valid),
+    .auto_ready   (auto_ready),
+    .auto_src_slot(auto_src_slot),
+    .auto_dst_slot(auto_dst_slot),
+    .auto_logn    (auto_logn),
+    .auto_p       (auto_p),
+    .auto_h       (auto_h),
+    .auto_done    (auto_done),
+    .auto_idle    (auto_idle),
     .dma_err_valid(dma_err_valid),
     .unit_abort   (unit_abort),
     .dma_idle     (dma_idle),

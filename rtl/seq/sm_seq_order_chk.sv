@@ -49,7 +49,11 @@ module sm_seq_order_chk #(
     input       col_valid,
     input       col_ready,
     input [2:0] col_kind,
-    input       col_done
+    input       col_done,
+    input       auto_valid,
+    input       auto_ready,
+    input [3:0] auto_dst_slot,
+    input       auto_done
 );
 
   localparam NS = 10;
@@ -59,8 +63,9 @@ module sm_seq_order_chk #(
   localparam [2:0] UNIT_LOAD = 3'd2;
   localparam [2:0] UNIT_STORE = 3'd3;
   localparam [2:0] UNIT_COL = 3'd4;
+  localparam [2:0] UNIT_AUTO = 3'd5;
   localparam [1:0] MAC_KEYIP = 2'd1;
-  localparam STREAMS = 5;
+  localparam STREAMS = 6;
 
   // pass records
   logic [   3:0] rec_slot         [ PASSES];
@@ -100,6 +105,7 @@ module sm_seq_order_chk #(
       UNIT_MAC: f_stream = 1;
       UNIT_LOAD: f_stream = 2;
       UNIT_STORE: f_stream = 3;
+      UNIT_AUTO: f_stream = 5;
       default: f_stream = 4;
     endcase
   endfunction
@@ -108,6 +114,7 @@ module sm_seq_order_chk #(
   wire cmd_fire = cmd_valid && cmd_ready;
   wire track = tracking && running;
   wire [STREAMS-1:0] fire = {
+    auto_valid && auto_ready,
     col_valid && col_ready,
     x_valid && x_ready && x_write,
     x_valid && x_ready && !x_write,
@@ -138,6 +145,7 @@ module sm_seq_order_chk #(
         0: mismatch[u] = ntt_slot != rec_slot[p];
         1: mismatch[u] = mac_op != rec_kind[p][1:0];
         4: mismatch[u] = col_kind != rec_kind[p];
+        5: mismatch[u] = auto_dst_slot != rec_slot[p];
         default: mismatch[u] = x_slot != rec_slot[p];
       endcase
       raw_slot[u] = 1'b0;
@@ -237,6 +245,10 @@ module sm_seq_order_chk #(
         rec_done[stream_id[4][stream_cmp[4]]] <= 1'b1;
         stream_cmp[4] <= stream_cmp[4] + 1'b1;
       end
+      if (track && auto_done) begin
+        rec_done[stream_id[5][stream_cmp[5]]] <= 1'b1;
+        stream_cmp[5] <= stream_cmp[5] + 1'b1;
+      end
       if (track && x_rd_done && x_rd_done_slot < NS) begin
         rec_done[load_id[x_rd_done_slot][load_cmp[x_rd_done_slot]]] <= 1'b1;
         load_cmp[x_rd_done_slot] <= load_cmp[x_rd_done_slot] + 1'b1;
@@ -297,7 +309,9 @@ module sm_seq_order_chk #(
       (pr_unit == UNIT_NTT || pr_unit == UNIT_LOAD ? pr_wr_mask == slot_bit && pr_rd_mask == '0 :
        pr_unit == UNIT_STORE ? pr_rd_mask == slot_bit && pr_wr_mask == '0 :
        pr_unit == UNIT_COL ? pr_rd_mask == '0 && pr_wr_mask == '0 :
-       (pr_rd_mask & pr_wr_mask) == '0));
+       pr_unit == UNIT_AUTO ? pr_wr_mask == slot_bit && $onehot(
+      pr_rd_mask
+  ) && (pr_rd_mask & pr_wr_mask) == '0 : (pr_rd_mask & pr_wr_mask) == '0));
   a_limb_written_once :
   assert property (@(posedge clk) disable iff (!rst_n) tracking && pr_fire |-> !limb_rewritten);
 
@@ -344,5 +358,9 @@ bind sm_seq sm_seq_order_chk u_order_chk (
     .col_valid     (col_valid),
     .col_ready     (col_ready),
     .col_kind      (col_kind),
-    .col_done      (col_done)
+    .col_done      (col_done),
+    .auto_valid    (auto_valid),
+    .auto_ready    (auto_ready),
+    .auto_dst_slot (auto_dst_slot),
+    .auto_done     (auto_done)
 );
