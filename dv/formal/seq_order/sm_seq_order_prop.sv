@@ -118,6 +118,13 @@ module sm_seq_order_prop #(
   wire [      AW-1:0] col_in_base;
   wire [      AW-1:0] col_out_base;
   wire                unit_abort;
+  wire                mac_skip_c;
+  wire                auto_valid;
+  wire [         3:0] auto_src_slot;
+  wire [         3:0] auto_dst_slot;
+  wire [         4:0] auto_logn;
+  wire [        31:0] auto_p;
+  wire [  LOGN_MAX:0] auto_h;
 
   sm_seq #(
       .LOGN_MAX  (LOGN_MAX),
@@ -134,6 +141,7 @@ module sm_seq_order_prop #(
       .cmd_addr_b   (cmd_addr_b),
       .cmd_addr_key (cmd_addr_key),
       .cmd_addr_out (cmd_addr_out),
+      .cmd_galois   (32'd0),
       .cpl_valid    (cpl_valid),
       .cpl_ready    (cpl_ready),
       .cpl_status   (cpl_status),
@@ -184,6 +192,7 @@ module sm_seq_order_prop #(
       .mac_mu       (mac_mu),
       .mac_half_p   (mac_half_p),
       .mac_p_inv    (mac_p_inv),
+      .mac_skip_c   (mac_skip_c),
       .mac_done     (mac_done),
       .col_valid    (col_valid),
       .col_ready    (col_ready),
@@ -194,6 +203,15 @@ module sm_seq_order_prop #(
       .col_in_base  (col_in_base),
       .col_out_base (col_out_base),
       .col_done     (col_done),
+      .auto_valid   (auto_valid),
+      .auto_ready   (1'b0),
+      .auto_src_slot(auto_src_slot),
+      .auto_dst_slot(auto_dst_slot),
+      .auto_logn    (auto_logn),
+      .auto_p       (auto_p),
+      .auto_h       (auto_h),
+      .auto_done    (1'b0),
+      .auto_idle    (1'b1),
       .dma_err_valid(dma_err_valid),
       .unit_abort   (unit_abort),
       .dma_idle     (dma_idle),
