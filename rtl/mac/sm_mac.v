@@ -116,13 +116,21 @@ module sm_mac #(
     end
   end
 
+  // reset, so that a build with the flag tied low keeps no trace of it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_c_reg <= 1'b0;
+    end else if (accept) begin
+      skip_c_reg <= pass_skip_c && pass_op == MAC_FINISH;
+    end
+  end
+
   always @(posedge clk) begin
     if (accept) begin
       op_reg         <= pass_op;
       slots_reg      <= pass_slots;
       two_digits_reg <= pass_ndig == 2'd2;
       acc_in_reg     <= pass_acc_in;
-      skip_c_reg     <= pass_skip_c && pass_op == MAC_FINISH;
       last_word_reg  <= pass_last_word;
       remain_reg     <= pass_writes;
       p_reg          <= pass_p;
