@@ -107,10 +107,7 @@ module sm_top #(
   wire [               AW-1:0] cmd_addr_b;
   wire [               AW-1:0] cmd_addr_key;
   wire [               AW-1:0] cmd_addr_out;
-  // the multiply engine has no use for the GALOIS word
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [         GALOIS_W-1:0] cmd_galois;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                         cpl_valid;
   wire                         cpl_ready;
   wire [         STATUS_W-1:0] cpl_status;
@@ -566,6 +563,8 @@ module sm_top #(
       .tout_req_wdata(tout_req_wdata)
   );
 
+  // the automorphism pass port and the FINISH flag are left open here
+  /* verilator lint_off PINCONNECTEMPTY */
   sm_seq #(
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
@@ -582,6 +581,7 @@ module sm_top #(
       .cmd_addr_b   (cmd_addr_b),
       .cmd_addr_key (cmd_addr_key),
       .cmd_addr_out (cmd_addr_out),
+      .cmd_galois   (cmd_galois),
       .cpl_valid    (cpl_valid),
       .cpl_ready    (cpl_ready),
       .cpl_status   (cpl_status),
@@ -632,6 +632,7 @@ module sm_top #(
       .mac_mu       (mac_mu),
       .mac_half_p   (mac_half_p),
       .mac_p_inv    (mac_p_inv),
+      .mac_skip_c   (),
       .mac_done     (mac_done),
       .col_valid    (col_valid),
       .col_ready    (col_ready),
@@ -642,6 +643,15 @@ module sm_top #(
       .col_in_base  (col_in_base),
       .col_out_base (col_out_base),
       .col_done     (col_done),
+      .auto_valid   (),
+      .auto_ready   (1'b0),
+      .auto_src_slot(),
+      .auto_dst_slot(),
+      .auto_logn    (),
+      .auto_p       (),
+      .auto_h       (),
+      .auto_done    (1'b0),
+      .auto_idle    (1'b1),
       .dma_err_valid(dma_err_valid),
       .unit_abort   (unit_abort),
       .dma_idle     (dma_idle),
@@ -649,5 +659,6 @@ module sm_top #(
       .mac_idle     (mac_idle),
       .col_idle     (col_idle)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
