@@ -121,25 +121,27 @@ module sm_seq_expand #(
   // rotation: the limb after the current MODUP digit, and the size of the next digit
   wire [       5:0] poly_step = {3'd0, poly_reg} + 6'd1;
   wire [       5:0] next_size = {2'b00, digit_small} + {5'd0, poly_step < {2'b00, digit_extra}};
-  wire              digit_end = (ROTATION != 0) && (index_inc == digit_end_reg);
+  wire              digit_end = index_inc == digit_end_reg;
 
   reg               cond_true;
   always @(*) begin
     case (u_cond)
-      CD_TRUE: cond_true = 1'b1;
-      CD_MUL: cond_true = is_mul;
+      CD_TRUE:  cond_true = 1'b1;
+      CD_MUL:   cond_true = is_mul;
       CD_TLEAD: cond_true = index_ext < span_tensor;
-      CD_LAG: cond_true = index_reg != {IDX_W{1'b0}};
+      CD_LAG:   cond_true = index_reg != {IDX_W{1'b0}};
       CD_KLEAD: cond_true = index_ext < span_key;
-      CD_LAGP: cond_true = index_dec < {2'b00, prm_alpha};
+      CD_LAGP:  cond_true = index_dec < {2'b00, prm_alpha};
       CD_LASTP: cond_true = index_ext == {2'b00, prm_alpha};
       CD_NEXTK: cond_true = index_inc < span_key;
       CD_DNUM2: cond_true = prm_dnum > 4'd1;
       CD_KLOAD: cond_true = !(prefetched || hoisted);
-      CD_KNTT: cond_true = !hoisted;
-      CD_DIGEND: cond_true = digit_end;
-      default: cond_true = 1'b0;
+      CD_KNTT:  cond_true = !hoisted;
+      default:  cond_true = 1'b0;
     endcase
+    if ((ROTATION != 0) && (u_cond == CD_DIGEND)) begin
+      cond_true = digit_end;
+    end
   end
 
   reg [5:0] loop_count;
@@ -156,9 +158,11 @@ module sm_seq_expand #(
       B_KEY:    loop_bound = span_key + 6'd1;
       B_DNUM:   loop_bound = {2'b00, prm_dnum};
       B_CHUNKS: loop_bound = {3'd0, chunks};
-      B_QL:     loop_bound = (ROTATION != 0) ? {2'b00, prm_l} : {4'd0, chunk_digits};
       default:  loop_bound = {4'd0, chunk_digits};
     endcase
+    if ((ROTATION != 0) && (u_bnd == B_QL)) begin
+      loop_bound = {2'b00, prm_l};
+    end
   end
   wire [5:0] loop_step = loop_count + 6'd1;
   wire       loop_again = loop_step < loop_bound;
