@@ -9,12 +9,13 @@ import seqref as r
 
 LOGN_MAX = 14
 L_MAX = 8
+ROTATION = False
 
 
 def fits(logn, l, dnum, k):
     """Whether a set is within the limits of the build under test."""
     return logn <= LOGN_MAX and l <= L_MAX and k <= L_MAX + 2
-CFG_WORDS = 16
+CFG_WORDS = 17
 AXI_ADDR_W = 40
 
 
@@ -49,11 +50,11 @@ class Case:
     def write(self, root):
         path = os.path.join(root, self.name)
         os.makedirs(path, exist_ok=True)
-        streams = {u: [] for u in ("ntt", "mac", "ld", "st", "col", "mem")}
+        streams = {u: [] for u in ("ntt", "mac", "ld", "st", "col", "mem", "auto")}
         cfg = [len(self.commands)]
         for cmd in self.commands:
             ps = self.sets[cmd.set_index]
-            status = r.validate(cmd.opcode, ps, cmd, LOGN_MAX, L_MAX)
+            status = r.validate(cmd.opcode, ps, cmd, LOGN_MAX, L_MAX, ROTATION)
             passes = []
             written = {}
             if status == r.ST_DONE:
@@ -75,9 +76,13 @@ class Case:
                     for i, s in enumerate(p["slots"]):
                         slots |= s << (4 * i)
                     v = pack([(p["op"], 2), (slots, 32), (p["ndig"], 2), (p["acc_in"], 1),
-                              (p["logn"], 5), (p["p"], 32), (p["mu"], 32), (p["half_p"], 32),
-                              (p["p_inv"], 32)])
-                    streams[u].append(hexline(v, 170))
+                              (p["skip_c"], 1), (p["logn"], 5), (p["p"], 32), (p["mu"], 32),
+                              (p["half_p"], 32), (p["p_inv"], 32)])
+                    streams[u].append(hexline(v, 171))
+                elif u == "auto":
+                    v = pack([(p["src"], 4), (p["dst"], 4), (p["logn"], 5), (p["p"], 32),
+                              (p["h"], 16)])
+                    streams[u].append(hexline(v, 61))
                 elif u in ("ld", "st"):
                     v = pack([(p["write"], 1), (p["addr"], 40), (p["words"], 16), (p["slot"], 4),
                               (p["word"], 16)])
@@ -92,7 +97,8 @@ class Case:
                     counts["mem"] += 1
             cfg += [cmd.opcode, cmd.set_index, cmd.addr_a, cmd.addr_b, cmd.addr_key, cmd.addr_out,
                     cmd.ws_base, status, cmd.abort_after, counts["ntt"], counts["mac"],
-                    counts["ld"], counts["st"], counts["col"], counts["mem"], 0]
+                    counts["ld"], counts["st"], counts["col"], counts["mem"], cmd.galois,
+                    counts["auto"]]
         with open(os.path.join(path, "cfg.hex"), "w") as f:
             f.write("\n".join(f"{w:016x}" for w in cfg) + "\n")
         with open(os.path.join(path, "sets.hex"), "w") as f:
@@ -115,11 +121,11 @@ def addresses(slot):
                 addr_out=base + 32 * MB, ws_base=base + 40 * MB)
 
 
-def command(op, set_index, slot, abort_after=0, **override):
+def command(op, set_index, slot, abort_after=0, galois=0, **override):
     a = addresses(slot)
     a.update(override)
     return r.Command(op, set_index, a["addr_a"], a["addr_b"], a["addr_key"], a["addr_out"],
-                     a["ws_base"], abort_after)
+                     a["ws_base"], abort_after, galois)
 
 
 RELIN_SETS = [
@@ -130,7 +136,89 @@ RELIN_SETS = [
 MUL_SETS = [(12, 1, 1, 1), (14, 8, 2, 10), (13, 3, 2, 4), (12, 8, 8, 10)]
 
 
+ROT_SETS = [(12, 1, 1), (13, 2, 1), (12, 3, 2), (12, 4, 4), (14, 8, 2), (12, 8, 5), (12, 8, 1),
+            (12, 8, 8), (13, 5, 3), (12, 7, 6)]
+
+
+def rotation_cases():
+    out = []
+    steps = [1, -1, 5, -700, 3, 1000, -2047, 2, 9, -3]
+    for i, (logn, l, dnum) in enumerate(ROT_SETS):
+        if not fits(logn, l, dnum, 0):
+            continue
+        # k and t are not used by the rotation build and may hold anything
+        c = Case(f"rot_l{l}_d{dnum}", [r.ParamSet(logn, l, 0, dnum, t=0, q_first=i % 5,
+                                                  consts=100 * i)], seed=80 + i)
+        c.add(command(r.OP_ROTATE, 0, 0, galois=steps[i]))
+        out.append(c)
+
+    # CONJ, GALOIS and the output placed over the input (in place, one limb up, onto c1)
+    lb = 4 << 12
+    c = Case("rot_kinds", [r.ParamSet(12, 3, 4, 2), r.ParamSet(13, 2, 0, 2, q_first=20,
+                                                               p_first=28, consts=3000)], seed=90)
+    c.add(command(r.OP_CONJ, 0, 0, galois=0x1234))
+    c.add(command(r.OP_GALOIS, 0, 1, galois=8191))
+    c.add(command(r.OP_GALOIS, 1, 2, galois=3))
+    c.add(command(r.OP_ROTATE, 1, 3, galois=-4095))
+    a = addresses(4)["addr_a"]
+    c.add(command(r.OP_ROTATE, 0, 4, galois=7, addr_out=a))
+    a = addresses(5)["addr_a"]
+    c.add(command(r.OP_GALOIS, 0, 5, galois=77, addr_out=a + lb))
+    a = addresses(6)["addr_a"]
+    c.add(command(r.OP_CONJ, 0, 6, addr_out=a + 2 * lb))
+    a = addresses(7)["addr_a"]
+    c.add(command(r.OP_ROTATE, 0, 7, galois=-1, addr_out=a + 3 * lb))
+    a = addresses(8)["addr_a"]
+    c.add(command(r.OP_ROTATE, 0, 8, galois=100, addr_out=a + 5 * lb))
+    a = addresses(9)["addr_a"]
+    c.add(command(r.OP_GALOIS, 0, 9, galois=4097, addr_out=a + 4 * lb))
+    out.append(c)
+
+    # rotation checks: opcodes, the step and g on the 32-bit word, the fields left unchecked
+    good = r.ParamSet(12, 3, 4, 2)
+    sets = [good,
+            r.ParamSet(12, 3, 4, 2, valid=False),
+            r.ParamSet(11, 3, 4, 2),
+            r.ParamSet(12, 3, 0, 4),
+            r.ParamSet(12, 3, 15, 2, t=1, b_first=31, p_first=10),
+            r.ParamSet(12, 3, 4, 2, q_first=30, p_first=0),
+            r.ParamSet(12, 3, 4, 2, q_first=0, p_first=31),
+            r.ParamSet(12, 3, 4, 1, consts=8188)]
+    c = Case("rot_check", sets, seed=91)
+    for n, (op, s, g, over) in enumerate([
+            (r.OP_MUL, 0, 0, {}), (r.OP_MUL_RELIN, 0, 0, {}), (6, 0, 0, {}), (0x83, 0, 0, {}),
+            (r.OP_ROTATE, 0, 2048, {}), (r.OP_ROTATE, 0, -2048, {}), (r.OP_ROTATE, 0, 2047, {}),
+            (r.OP_ROTATE, 0, -2047, {}), (r.OP_ROTATE, 0, 1 << 31, {}),
+            (r.OP_ROTATE, 0, (1 << 31) + 1, {}), (r.OP_ROTATE, 0, 1 << 16, {}),
+            (r.OP_GALOIS, 0, 0, {}), (r.OP_GALOIS, 0, 2, {}), (r.OP_GALOIS, 0, 8192, {}),
+            (r.OP_GALOIS, 0, 8193, {}), (r.OP_GALOIS, 0, 0xFFFFFFFF, {}),
+            (r.OP_GALOIS, 0, 1, {}), (r.OP_GALOIS, 0, 8191, {}),
+            (r.OP_CONJ, 0, 2, {}), (r.OP_CONJ, 1, 0, {}), (r.OP_CONJ, 2, 0, {}),
+            (r.OP_CONJ, 3, 0, {}), (r.OP_CONJ, 4, 0, {}), (r.OP_CONJ, 5, 0, {}),
+            (r.OP_CONJ, 6, 0, {}), (r.OP_CONJ, 7, 0, {}),
+            (r.OP_CONJ, 0, 0, {"addr_a": 0x800}), (r.OP_CONJ, 0, 0, {"addr_key": 0x40}),
+            (r.OP_CONJ, 0, 0, {"addr_out": 4}), (r.OP_CONJ, 0, 0, {"addr_b": 0x10}),
+            (r.OP_ROTATE, 0, 5, {})]):
+        o = {key: addresses(n)[key] + v for key, v in over.items()}
+        c.add(command(op, s, n, galois=g, **o))
+    out.append(c)
+
+    # DMA errors in the prologue and in key switching, each followed by a clean command
+    c = Case("rot_abort", [r.ParamSet(12, 4, 0, 2), r.ParamSet(13, 3, 0, 3, q_first=12)],
+             seed=92)
+    c.add(command(r.OP_ROTATE, 0, 0, abort_after=20, galois=3))
+    c.add(command(r.OP_ROTATE, 0, 1, galois=-3))
+    c.add(command(r.OP_GALOIS, 1, 2, abort_after=90, galois=5))
+    c.add(command(r.OP_CONJ, 1, 3))
+    c.add(command(r.OP_ROTATE, 0, 4, abort_after=2, galois=1))
+    c.add(command(r.OP_ROTATE, 1, 5, galois=11))
+    out.append(c)
+    return out
+
+
 def cases():
+    if ROTATION:
+        return rotation_cases()
     out = []
     for i, (logn, l, dnum, k) in enumerate(RELIN_SETS):
         if not fits(logn, l, dnum, k):
@@ -240,14 +328,16 @@ def cases():
 
 
 def main():
-    global LOGN_MAX, L_MAX
+    global LOGN_MAX, L_MAX, ROTATION
     ap = argparse.ArgumentParser()
     ap.add_argument("out")
     ap.add_argument("--logn-max", type=int, default=LOGN_MAX)
     ap.add_argument("--l-max", type=int, default=L_MAX)
+    ap.add_argument("--rotation", action="store_true")
     args = ap.parse_args()
     LOGN_MAX = args.logn_max
     L_MAX = args.l_max
+    ROTATION = args.rotation
     names = []
     for c in cases():
         c.write(args.out)

@@ -1,10 +1,15 @@
-"""Pass program of MUL and MUL_RELIN, parameter-set checks and token semantics for the sm_seq bench."""
+"""Pass programs of MUL, MUL_RELIN and the rotation opcodes, parameter-set checks and token
+semantics for the sm_seq bench."""
 
 M32 = 0xFFFFFFFF
 PAGE = 4096
 
 OP_MUL = 1
 OP_MUL_RELIN = 2
+OP_ROTATE = 3
+OP_CONJ = 4
+OP_GALOIS = 5
+ROTATION_OPS = (OP_ROTATE, OP_CONJ, OP_GALOIS)
 
 ST_DONE = 0
 ST_AXI_ERROR = 1
@@ -26,6 +31,8 @@ TENSOR_SET = ([0, 2, 1, 3], [4, 6, 5, 7])
 QUAD = [0, 2, 1, 3]
 ACC_PAIR = ([4, 5], [6, 7])
 FIN_PAIR = [8, 9]
+# automorphism source and destination by index parity (rotation build)
+AUTO_PAIR = ([6, 7], [8, 9])
 
 TOKEN_SEED = 0x811C9DC5
 TOKEN_PRIME = 0x01000193
@@ -73,7 +80,8 @@ class ParamSet:
 
 class Command:
     def __init__(self, opcode, set_index, addr_a, addr_b, addr_key, addr_out, ws_base,
-                 abort_after=0):
+                 abort_after=0, galois=0):
+        self.galois = galois & M32
         self.opcode = opcode
         self.set_index = set_index
         self.addr_a = addr_a
@@ -84,7 +92,45 @@ class Command:
         self.abort_after = abort_after
 
 
-def validate(op, ps, cmd, logn_max, l_max):
+def signed32(v):
+    return v - (1 << 32) if v & (1 << 31) else v
+
+
+def galois_element(op, ps, cmd):
+    """g and h = g^-1 mod 2N of a rotation command that passed its checks."""
+    two_n = 2 << ps.logn
+    if op == OP_ROTATE:
+        g = pow(5, signed32(cmd.galois) % (two_n // 4), two_n)
+    elif op == OP_CONJ:
+        g = two_n - 1
+    else:
+        g = cmd.galois
+    return g, pow(g, -1, two_n)
+
+
+def validate_rotation(op, ps, cmd, logn_max, l_max):
+    """Checks of the rotation build: no t, k, B run or ADDR_B, and the Galois word."""
+    if op not in ROTATION_OPS:
+        return ST_BAD_PARAM
+    if not ps.valid or not 12 <= ps.logn <= logn_max or not 1 <= ps.l <= l_max:
+        return ST_BAD_PARAM
+    if not 1 <= ps.dnum <= ps.l:
+        return ST_BAD_PARAM
+    if ps.q_first + ps.l > 32 or ps.p_first + ps.alpha > 32 or ps.consts + 4 + ps.dnum > 8192:
+        return ST_BAD_PARAM
+    if any(a % PAGE for a in (cmd.addr_a, cmd.addr_key, cmd.addr_out)):
+        return ST_BAD_PARAM
+    half_n = 1 << (ps.logn - 1)
+    if op == OP_ROTATE and abs(signed32(cmd.galois)) >= half_n:
+        return ST_BAD_PARAM
+    if op == OP_GALOIS and (cmd.galois % 2 == 0 or cmd.galois >= 4 * half_n):
+        return ST_BAD_PARAM
+    return ST_DONE
+
+
+def validate(op, ps, cmd, logn_max, l_max, rotation=False):
+    if rotation:
+        return validate_rotation(op, ps, cmd, logn_max, l_max)
     if op not in (OP_MUL, OP_MUL_RELIN):
         return ST_BAD_PARAM
     if not ps.valid:
@@ -134,12 +180,26 @@ class Layout:
         self.end = self.conv + 2 * l
 
 
+class RotationLayout:
+    """Workspace of the rotation engine: AC1, AC0, EXT, ACCP, CONV."""
+
+    def __init__(self, ps):
+        l, dnum, alpha = ps.l, ps.dnum, ps.alpha
+        self.ac1 = 0
+        self.ac0 = l
+        self.ext = 2 * l
+        self.accp = self.ext + dnum * (l + alpha)
+        self.conv = self.accp + 2 * alpha
+        self.end = self.conv + 2 * l
+
+
 def expand(op, ps, cmd, table):
     """Program-order pass list of one valid command."""
     l, k, dnum, alpha = ps.l, ps.k, ps.dnum, ps.alpha
     lb = 4 << ps.logn
     words = 1 << (ps.logn - 3)
-    lay = Layout(ps)
+    rotation = op in ROTATION_OPS
+    lay = RotationLayout(ps) if rotation else Layout(ps)
     ws = cmd.ws_base
     sizes, starts = digit_split(l, dnum)
     passes = []
@@ -153,12 +213,16 @@ def expand(op, ps, cmd, table):
                            mu=e[1], root=e[3] if inverse else e[2], n_inv=e[4],
                            rd=set(), wr={slot}))
 
-    def mac(opc, slots, entry, ndig=0, acc_in=0, rd=(), wr=()):
+    def mac(opc, slots, entry, ndig=0, acc_in=0, rd=(), wr=(), skip_c=0):
         e = table[entry]
         nib = list(slots) + [0] * (8 - len(slots))
         passes.append(dict(unit="mac", op=opc, slots=nib, ndig=ndig, acc_in=acc_in, logn=ps.logn,
-                           p=e[0], mu=e[1], half_p=e[6], p_inv=e[5],
+                           p=e[0], mu=e[1], half_p=e[6], p_inv=e[5], skip_c=skip_c,
                            rd=set(rd) - set(wr), wr=set(wr)))
+
+    def auto(src, dst, entry, h):
+        passes.append(dict(unit="auto", src=src, dst=dst, logn=ps.logn, p=table[entry][0], h=h,
+                           rd={src}, wr={dst}))
 
     def load(slot, addr, ws_limb=None):
         passes.append(dict(unit="ld", write=0, addr=addr, words=words, slot=slot, word=0,
@@ -183,41 +247,42 @@ def expand(op, ps, cmd, table):
             col(COL_SCALE_B, ws_addr(lay.z + m * k), ws_addr(lay.cp + m * l), k, l,
                 in_ws=lay.z + m * k, out_ws=lay.cp + m * l)
 
-    # lift a0, a1, b0, b1 to B
-    for m in range(4):
-        src = cmd.addr_a if m < 2 else cmd.addr_b
-        col(COL_LIFT, src + (m % 2) * l * lb, ws_addr(lay.lift + m * k), l, k,
-            out_ws=lay.lift + m * k)
+    if not rotation:
+        # lift a0, a1, b0, b1 to B
+        for m in range(4):
+            src = cmd.addr_a if m < 2 else cmd.addr_b
+            col(COL_LIFT, src + (m % 2) * l * lb, ws_addr(lay.lift + m * k), l, k,
+                out_ws=lay.lift + m * k)
 
-    # tensor over q then B, forward NTTs of j+1 ahead of the inverse NTTs of j
-    span = l + k
-    for j in range(span + 1):
-        if j < span:
-            slots = TENSOR_SET[j % 2]
-            entry = ps.q_first + j if j < l else ps.b_first + j - l
-            for a in range(4):
-                if j < l:
-                    src = (cmd.addr_a if a < 2 else cmd.addr_b) + ((a % 2) * l + j) * lb
-                    load(slots[a], src)
-                else:
-                    limb = lay.lift + a * k + j - l
-                    load(slots[a], ws_addr(limb), limb)
-                ntt(slots[a], entry, False)
-            mac(MAC_TENSOR, slots + [slots[1], slots[2], slots[3]], entry,
-                rd=[slots[0]], wr=slots[1:])
-        if j >= 1:
-            jj = j - 1
-            slots = TENSOR_SET[jj % 2]
-            entry = ps.q_first + jj if jj < l else ps.b_first + jj - l
-            for c in range(3):
-                ntt(slots[c + 1], entry, True)
-                limb = lay.ten + c * span + jj
-                store(slots[c + 1], ws_addr(limb), limb)
+        # tensor over q then B, forward NTTs of j+1 ahead of the inverse NTTs of j
+        span = l + k
+        for j in range(span + 1):
+            if j < span:
+                slots = TENSOR_SET[j % 2]
+                entry = ps.q_first + j if j < l else ps.b_first + j - l
+                for a in range(4):
+                    if j < l:
+                        src = (cmd.addr_a if a < 2 else cmd.addr_b) + ((a % 2) * l + j) * lb
+                        load(slots[a], src)
+                    else:
+                        limb = lay.lift + a * k + j - l
+                        load(slots[a], ws_addr(limb), limb)
+                    ntt(slots[a], entry, False)
+                mac(MAC_TENSOR, slots + [slots[1], slots[2], slots[3]], entry,
+                    rd=[slots[0]], wr=slots[1:])
+            if j >= 1:
+                jj = j - 1
+                slots = TENSOR_SET[jj % 2]
+                entry = ps.q_first + jj if jj < l else ps.b_first + jj - l
+                for c in range(3):
+                    ntt(slots[c + 1], entry, True)
+                    limb = lay.ten + c * span + jj
+                    store(slots[c + 1], ws_addr(limb), limb)
 
-    if op == OP_MUL:
-        for m in range(3):
-            scale(m)
-        return passes
+        if op == OP_MUL:
+            for m in range(3):
+                scale(m)
+            return passes
 
     # key switching over P then q; index s covers limb l + s for s < alpha
     count = l + alpha
@@ -252,13 +317,29 @@ def expand(op, ps, cmd, table):
             operand_load(0, 0, dd, kk)
             ntt(operand_slot(0, 0, dd, kk), entry_of(0), False)
 
-    scale(2)
-    for d in range(dnum):
-        col(COL_MODUP, ws_addr(lay.cp + 2 * l + starts[d]), ws_addr(lay.ext + d * (l + alpha)),
-            sizes[d], l + alpha, digit=d, in_ws=lay.cp + 2 * l + starts[d],
-            out_ws=lay.ext + d * (l + alpha))
-    scale(0)
-    scale(1)
+    def modup(d, first):
+        col(COL_MODUP, ws_addr(first), ws_addr(lay.ext + d * (l + alpha)), sizes[d], l + alpha,
+            digit=d, in_ws=first, out_ws=lay.ext + d * (l + alpha))
+
+    if rotation:
+        # sigma_g(c1) into AC1 with MODUP of each digit after its last limb, then sigma_g(c0)
+        _, h = galois_element(op, ps, cmd)
+        d = 0
+        for m, region in ((1, lay.ac1), (0, lay.ac0)):
+            for i in range(l):
+                src, dst = AUTO_PAIR[i % 2]
+                load(src, cmd.addr_a + (m * l + i) * lb)
+                auto(src, dst, ps.q_first + i, h)
+                store(dst, ws_addr(region + i), region + i)
+                if m == 1 and i + 1 == starts[d] + sizes[d]:
+                    modup(d, lay.ac1 + starts[d])
+                    d += 1
+    else:
+        scale(2)
+        for d in range(dnum):
+            modup(d, lay.cp + 2 * l + starts[d])
+        scale(0)
+        scale(1)
 
     for s in range(count + 1):
         if s < count:
@@ -304,11 +385,14 @@ def expand(op, ps, cmd, table):
                 for m in range(2):
                     limb = lay.conv + m * l + i
                     load(FIN_PAIR[0], ws_addr(limb), limb)
-                    limb = lay.cp + m * l + i
-                    load(FIN_PAIR[1], ws_addr(limb), limb)
+                    # the rotation adds sigma_g(c0) to acc0 and nothing to acc1
+                    skip_c = int(rotation and m == 1)
+                    if not skip_c:
+                        limb = (lay.ac0 if rotation else lay.cp + m * l) + i
+                        load(FIN_PAIR[1], ws_addr(limb), limb)
                     acc = ACC_PAIR[par][m]
                     mac(MAC_FINISH, [acc, FIN_PAIR[0], FIN_PAIR[1], acc], entry,
-                        rd=FIN_PAIR, wr=[acc])
+                        rd=FIN_PAIR[:2 - skip_c], wr=[acc], skip_c=skip_c)
                     store(acc, cmd.addr_out + (m * l + i) * lb)
     return passes
 
@@ -366,8 +450,10 @@ def execute(passes, ps):
                 slot[s[6]], slot[s[7]] = acc
             else:
                 out = fold([0x46, p["p"], p["half_p"], p["p_inv"], slot[s[0]], slot[s[1]],
-                            slot[s[2]]])
+                            0 if p["skip_c"] else slot[s[2]]])
                 slot[s[3]] = out
+        elif u == "auto":
+            slot[p["dst"]] = fold([0x41, p["p"], p["h"], p["logn"], slot[p["src"]]])
         else:
             n_in, n_out = col_counts(p["kind"], ps, p["digit"])
             ins = [rd_mem(p["in_base"] + j * lb) for j in range(n_in)]
@@ -389,10 +475,12 @@ def check_program(passes):
             elif p["op"] == MAC_KEYIP:
                 reads = nib[:3 * p["ndig"]] + (nib[6:8] if p["acc_in"] else [])
             else:
-                reads = nib[:3]
+                reads = nib[:2] if p["skip_c"] else nib[:3]
             assert all(0 <= x < 10 for x in nib)
         elif p["unit"] in ("ntt", "st"):
             reads = [p["slot"]]
+        elif p["unit"] == "auto":
+            reads = [p["src"]]
         else:
             reads = []
         for x in reads:

@@ -1,8 +1,9 @@
-// sm_seq unit bench: behavioural NTT, MAC and column units and a DMA port
-// with random latencies, tracking slot and memory contents as tokens.
+// sm_seq unit bench: behavioural NTT, MAC, column and automorphism units and
+// a DMA port with random latencies, tracking slot and memory contents as tokens.
 module tb_seq #(
     parameter LOGN_MAX = 14,
-    parameter L_MAX = 8
+    parameter L_MAX = 8,
+    parameter ROTATION = 0
 );
 
   localparam BUTTERFLIES = 16;
@@ -10,11 +11,12 @@ module tb_seq #(
   localparam MAXE = 8192;
   localparam MAXC = 1024;
   localparam NTT_W = 138;
-  localparam MAC_W = 170;
+  localparam MAC_W = 171;
+  localparam AUTO_W = 61;
   localparam X_W = 77;
   localparam COL_W = 104;
   localparam MEM_W = 72;
-  localparam CFG_WORDS = 16;
+  localparam CFG_WORDS = 17;
 
   // status and kinds as in the shared definitions
   localparam ST_DONE = 2'd0;
@@ -40,6 +42,7 @@ module tb_seq #(
   logic [      AW-1:0] cmd_addr_b;
   logic [      AW-1:0] cmd_addr_key;
   logic [      AW-1:0] cmd_addr_out;
+  logic [        31:0] cmd_galois;
   logic                cpl_valid;
   logic                cpl_ready;
   logic [         1:0] cpl_status;
@@ -90,6 +93,7 @@ module tb_seq #(
   logic [        31:0] mac_mu;
   logic [        31:0] mac_half_p;
   logic [        31:0] mac_p_inv;
+  logic                mac_skip_c;
   logic                mac_done;
   logic                col_valid;
   logic                col_ready;
@@ -100,6 +104,15 @@ module tb_seq #(
   logic [      AW-1:0] col_in_base;
   logic [      AW-1:0] col_out_base;
   logic                col_done;
+  logic                auto_valid;
+  logic                auto_ready;
+  logic [         3:0] auto_src_slot;
+  logic [         3:0] auto_dst_slot;
+  logic [         4:0] auto_logn;
+  logic [        31:0] auto_p;
+  logic [  LOGN_MAX:0] auto_h;
+  logic                auto_done;
+  logic                auto_idle;
   logic                dma_err_valid;
   logic                unit_abort;
   logic                dma_idle;
@@ -111,7 +124,8 @@ module tb_seq #(
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
       .BUTTERFLIES(BUTTERFLIES),
-      .AXI_ADDR_W (AW)
+      .AXI_ADDR_W (AW),
+      .ROTATION   (ROTATION)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -123,6 +137,7 @@ module tb_seq #(
       .cmd_addr_b   (cmd_addr_b),
       .cmd_addr_key (cmd_addr_key),
       .cmd_addr_out (cmd_addr_out),
+      .cmd_galois   (cmd_galois),
       .cpl_valid    (cpl_valid),
       .cpl_ready    (cpl_ready),
       .cpl_status   (cpl_status),
@@ -173,6 +188,7 @@ module tb_seq #(
       .mac_mu       (mac_mu),
       .mac_half_p   (mac_half_p),
       .mac_p_inv    (mac_p_inv),
+      .mac_skip_c   (mac_skip_c),
       .mac_done     (mac_done),
       .col_valid    (col_valid),
       .col_ready    (col_ready),
@@ -183,6 +199,15 @@ module tb_seq #(
       .col_in_base  (col_in_base),
       .col_out_base (col_out_base),
       .col_done     (col_done),
+      .auto_valid   (auto_valid),
+      .auto_ready   (auto_ready),
+      .auto_src_slot(auto_src_slot),
+      .auto_dst_slot(auto_dst_slot),
+      .auto_logn    (auto_logn),
+      .auto_p       (auto_p),
+      .auto_h       (auto_h),
+      .auto_done    (auto_done),
+      .auto_idle    (auto_idle),
       .dma_err_valid(dma_err_valid),
       .unit_abort   (unit_abort),
       .dma_idle     (dma_idle),
@@ -200,6 +225,7 @@ module tb_seq #(
   logic        [  X_W-1:0] exp_ld                    [MAXE];
   logic        [  X_W-1:0] exp_st                    [MAXE];
   logic        [COL_W-1:0] exp_col                   [MAXE];
+  logic        [AUTO_W-1:0] exp_auto                 [MAXE];
   logic        [MEM_W-1:0] exp_mem                   [MAXE];
 
   // deterministic random numbers (xorshift)
@@ -312,8 +338,8 @@ module tb_seq #(
   // running command
   int          cmd_index;
   logic [63:0] cur       [CFG_WORDS];
-  int base_ntt, base_mac, base_ld, base_st, base_col, base_mem;
-  int got_ntt, got_mac, got_ld, got_st, got_col;
+  int base_ntt, base_mac, base_ld, base_st, base_col, base_mem, base_auto;
+  int got_ntt, got_mac, got_ld, got_st, got_col, got_auto;
   int accepted;
   int cur_logn, cur_l, cur_k, cur_dnum, cur_alpha;
   longint unsigned cur_lb;
@@ -346,7 +372,7 @@ module tb_seq #(
   bit idle_q;
 
   wire any_fire = (x_valid && x_ready) || (ntt_valid && ntt_ready) || (mac_valid && mac_ready) ||
-                  (col_valid && col_ready);
+                  (col_valid && col_ready) || (auto_valid && auto_ready);
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -370,7 +396,7 @@ module tb_seq #(
         fail("unit_abort lowered before every unit was idle");
       end
       abort_q <= unit_abort;
-      idle_q  <= dma_idle && ntt_idle && mac_idle && col_idle;
+      idle_q  <= dma_idle && ntt_idle && mac_idle && col_idle && auto_idle;
     end
   end
 
@@ -499,7 +525,16 @@ module tb_seq #(
         int unsigned h;
         accepted++;
         act = {
-          mac_op, mac_slots, mac_ndig, mac_acc_in, mac_logn, mac_p, mac_mu, mac_half_p, mac_p_inv
+          mac_op,
+          mac_slots,
+          mac_ndig,
+          mac_acc_in,
+          mac_skip_c,
+          mac_logn,
+          mac_p,
+          mac_mu,
+          mac_half_p,
+          mac_p_inv
         };
         expect_count("MAC", got_mac, int'(cur[10]));
         if (got_mac < int'(cur[10]) && act !== exp_mac[base_mac+got_mac]) begin
@@ -551,14 +586,16 @@ module tb_seq #(
             job.out_tok[m]  = h;
           end
         end else begin
-          for (int i = 0; i < 3; i++) job.rd[nib(i)] = 1'b1;
+          // without c' the third operand slot is neither read nor folded in
+          for (int i = 0; i < (mac_skip_c ? 2 : 3); i++) job.rd[nib(i)] = 1'b1;
           job.wr[nib(3)] = 1'b1;
           job.outs = 1;
           h = fold(SEED, 32'h46);
           h = fold(h, mac_p);
           h = fold(h, mac_half_p);
           h = fold(h, mac_p_inv);
-          for (int i = 0; i < 3; i++) h = fold(h, slot_tok[nib(i)]);
+          for (int i = 0; i < 2; i++) h = fold(h, slot_tok[nib(i)]);
+          h = fold(h, mac_skip_c ? 0 : slot_tok[nib(2)]);
           job.out_slot[0] = nib(3);
           job.out_tok[0]  = h;
         end
@@ -699,6 +736,86 @@ module tb_seq #(
       end
       col_ready <= col_q.size() < 2 && chance(ready_pct);
       col_idle  <= col_q.size() == 0;
+    end
+  end
+
+  // fake automorphism unit
+  typedef struct {
+    logic [3:0]  src;
+    logic [3:0]  dst;
+    int unsigned result;
+    int          lat;
+  } auto_job_t;
+  auto_job_t auto_q[$];
+  auto_job_t auto_ret;
+  int auto_hold;
+
+  always @(negedge clk) begin
+    if (auto_done) begin
+      slot_tok[auto_ret.dst] = auto_ret.result;
+      slot_end(16'(1) << auto_ret.src, 16'(1) << auto_ret.dst);
+    end
+  end
+
+  always @(posedge clk) begin
+    auto_done <= 1'b0;
+    if (!rst_n) begin
+      auto_ready <= 1'b0;
+      auto_idle  <= 1'b1;
+      auto_hold  <= 0;
+      auto_q.delete();
+    end else if (ROTATION == 0) begin
+      // no automorphisms, and no draws that would change the multiply cases
+      auto_ready <= 1'b0;
+      auto_idle  <= 1'b1;
+    end else if (unit_abort) begin
+      if (!abort_q) begin
+        auto_q.delete();
+        auto_hold <= rnd() % 40;
+      end else if (auto_hold > 0) begin
+        auto_hold <= auto_hold - 1;
+      end
+      auto_ready <= 1'b0;
+      auto_idle  <= abort_q && auto_hold == 0;
+    end else begin
+      if (auto_valid && auto_ready) begin
+        auto_job_t job;
+        logic [AUTO_W-1:0] act;
+        int unsigned h;
+        accepted++;
+        act = {auto_src_slot, auto_dst_slot, auto_logn, auto_p, 16'(auto_h)};
+        expect_count("AUTO", got_auto, int'(cur[16]));
+        if (got_auto < int'(cur[16]) && act !== exp_auto[base_auto+got_auto]) begin
+          fail($sformatf("AUTO pass %0d: got %h expected %h", got_auto, act,
+                         exp_auto[base_auto+got_auto]));
+        end
+        got_auto++;
+        if (auto_src_slot == auto_dst_slot) begin
+          fail("AUTO pass with the same source and destination slot");
+        end
+        slot_start(16'(1) << auto_src_slot, 16'(1) << auto_dst_slot, "AUTO");
+        h = fold(SEED, 32'h41);
+        h = fold(h, auto_p);
+        h = fold(h, 32'(auto_h));
+        h = fold(h, 32'(auto_logn));
+        h = fold(h, slot_tok[auto_src_slot]);
+        job.src = auto_src_slot;
+        job.dst = auto_dst_slot;
+        job.result = h;
+        // one buffer: fill and drain, N/8 words each
+        job.lat = perf ? (1 << (auto_logn - 2)) : int'(rnd() % lat_max);
+        auto_q.push_back(job);
+      end
+      if (auto_q.size() > 0) begin
+        if (auto_q[0].lat > 0) begin
+          auto_q[0].lat--;
+        end else begin
+          auto_ret  <= auto_q.pop_front();
+          auto_done <= 1'b1;
+        end
+      end
+      auto_ready <= auto_q.size() < 2 && chance(ready_pct);
+      auto_idle  <= auto_q.size() == 0;
     end
   end
 
@@ -904,6 +1021,7 @@ module tb_seq #(
     $readmemh({dir, "/ld.hex"}, exp_ld);
     $readmemh({dir, "/st.hex"}, exp_st);
     $readmemh({dir, "/col.hex"}, exp_col);
+    $readmemh({dir, "/auto.hex"}, exp_auto);
     $readmemh({dir, "/mem.hex"}, exp_mem);
 
     ncmd = int'(cfg_mem[0]);
@@ -915,6 +1033,7 @@ module tb_seq #(
     base_st  = 0;
     base_col = 0;
     base_mem = 0;
+    base_auto = 0;
     world_reset();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -936,6 +1055,7 @@ module tb_seq #(
       got_ld = 0;
       got_st = 0;
       got_col = 0;
+      got_auto = 0;
       accepted = 0;
       cmd_errors = 0;
       n_ntt_busy = 0;
@@ -950,6 +1070,7 @@ module tb_seq #(
       cmd_addr_b   <= cur[3][AW-1:0];
       cmd_addr_key <= cur[4][AW-1:0];
       cmd_addr_out <= cur[5][AW-1:0];
+      cmd_galois   <= cur[15][31:0];
       ws_base      <= cur[6][AW-1:0];
       wait_cycles = 0;
       do begin
@@ -968,17 +1089,17 @@ module tb_seq #(
       end while (!(cpl_valid && cpl_ready) && wait_cycles < cmd_timeout);
       if (wait_cycles >= cmd_timeout) begin
         fail("command timed out");
-        $display("  queued ntt %0d mac %0d col %0d dma %0d", ntt_q.size(), mac_q.size(),
-                 col_q.size(), xq.size());
+        $display("  queued ntt %0d mac %0d col %0d auto %0d dma %0d", ntt_q.size(), mac_q.size(),
+                 col_q.size(), auto_q.size(), xq.size());
       end else if (cpl_status !== cur[7][1:0]) begin
         fail($sformatf("status %0d, expected %0d", cpl_status, cur[7]));
       end
 
       if (cur[7][1:0] == ST_DONE || cur[7][1:0] == ST_BAD_PARAM) begin
         if (got_ntt != int'(cur[9]) || got_mac != int'(cur[10]) || got_ld != int'(cur[11]) ||
-            got_st != int'(cur[12]) || got_col != int'(cur[13])) begin
+            got_st != int'(cur[12]) || got_col != int'(cur[13]) || got_auto != int'(cur[16])) begin
           fail($sformatf(
-               "pass counts ntt %0d/%0d mac %0d/%0d ld %0d/%0d st %0d/%0d col %0d/%0d",
+               "pass counts ntt %0d/%0d mac %0d/%0d ld %0d/%0d st %0d/%0d col %0d/%0d auto %0d/%0d",
                got_ntt,
                cur[9],
                got_mac,
@@ -988,10 +1109,13 @@ module tb_seq #(
                got_st,
                cur[12],
                got_col,
-               cur[13]
+               cur[13],
+               got_auto,
+               cur[16]
                ));
         end
-        if (xq.size() != 0 || ntt_q.size() != 0 || mac_q.size() != 0 || col_q.size() != 0) begin
+        if (xq.size() != 0 || ntt_q.size() != 0 || mac_q.size() != 0 || col_q.size() != 0 ||
+            auto_q.size() != 0) begin
           fail("completion reported with work still outstanding");
         end
         for (int i = 0; i < int'(cur[14]); i++) begin
@@ -1017,6 +1141,7 @@ module tb_seq #(
       base_st += int'(cur[12]);
       base_col += int'(cur[13]);
       base_mem += int'(cur[14]);
+      base_auto += int'(cur[16]);
       if (perf) begin
         // butterfly bound: every NTT pass takes N/2 log2 N / BUTTERFLIES cycles
         longint bound;
@@ -1025,6 +1150,9 @@ module tb_seq #(
                  cycle - t_start, bound, real'(cycle - t_start) / real'(bound), n_ntt_busy);
         if (cur[0] == 2 && real'(cycle - t_start) > 1.3 * real'(bound)) begin
           fail("MUL_RELIN slower than 1.3 times the butterfly bound");
+        end
+        if (cur[0] == 3 && real'(cycle - t_start) > 1.3 * real'(bound)) begin
+          fail("ROTATE slower than 1.3 times the butterfly bound");
         end
       end
       if (cmd_errors == 0) begin
