@@ -6,3 +6,13 @@ select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
 flatten
 opt_clean
 check -assert
+
+# the rotation engine, read on its own
+design -reset
+read_slang -f rtl/sm_rot_top.f --top sm_rot_top
+hierarchy -check -top sm_rot_top
+proc
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
+flatten
+opt_clean
+check -assert
