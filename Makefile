@@ -93,7 +93,7 @@ ci:
 	  done; \
 	  [ -z "$$failed" ] || { echo "make ci failed:$$failed"; exit 1; }
 
-lint: lint-format $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS)) $(addprefix lint-rot-,$(BUILDS))
 
 # every RTL file must equal Verible's output under the committed flags
 FORMAT_FILES = $(wildcard rtl/*.v rtl/*/*.v rtl/*/*.sv rtl/*.vh rtl/*/*.vh syn/ram/*.v syn/ram/*.sv)
@@ -111,6 +111,11 @@ lint-%:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP) $(call vl_g,$*)
 	slang --quiet -f $(RTL_F) --top $(TOP) $(call slang_g,$*)
+
+lint-rot-%:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/sm_rot_top.f --top-module sm_rot_top $(call vl_g,$*)
+	slang --quiet -f rtl/sm_rot_top.f --top sm_rot_top $(call slang_g,$*)
 
 elab:
 	@mkdir -p $(BUILD)/elab
