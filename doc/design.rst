@@ -1294,6 +1294,39 @@ An AXI error ends a command through the following sequence.
 Because all units have come to rest before the scoreboard is cleared, no
 completion of the failed command can be counted for the next one.
 
+Rotation engine top
+-------------------
+
+``sm_rot_top`` is the rotation engine of ``rotation.rst``. It has exactly the
+ports and build parameters of sm_top and is built from the same units, each
+with its rotation options set, plus sm_auto. Nothing in sm_top changes with
+these options, because every option defaults to the multiply engine.
+
+=========== ==================================================================
+Unit        In sm_rot_top
+=========== ==================================================================
+sm_cmd      ``ID_VALUE = ID_ROT_ENGINE``, ``cmd_galois`` to sm_seq
+sm_dma      as in sm_top
+sm_spad     ``CLIENTS = 9``, sm_auto on port 8 (``PORT_AUTO``)
+sm_ntt      as in sm_top
+sm_mac      ``pass_skip_c`` from ``mac_skip_c`` of sm_seq
+sm_bconv    ``ROTATION = 1``
+sm_seq      ``ROTATION = 1``, the ROTATE program and the automorphism queue
+sm_auto     the automorphism limb pass
+=========== ==================================================================
+
+sm_seq drives sm_auto through the same kind of pass port as the other compute
+units (``auto_valid`` to ``auto_idle``), and sm_auto reads and writes the
+scratchpad on port 8 only. sm_auto takes ``unit_abort`` like the other units,
+and sm_seq counts its ``idle`` among the units that must be idle before it
+leaves ``S_ABORT``, so the sequence under Aborting a command holds unchanged.
+In sm_top the automorphism port of sm_seq is tied off (``auto_ready`` and
+``auto_done`` low, ``auto_idle`` high) and ``pass_skip_c`` is tied low.
+
+The file list is ``rtl/sm_rot_top.f`` and the checker list
+``rtl/sm_rot_chk.f``. ``make lint`` runs the rotation engine on every shipped
+build as ``lint-rot-<build>``, and ``make elab`` reads it after sm_top.
+
 Utilization
 -----------
 
