@@ -9,6 +9,8 @@ module sm_mac #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
+    // 1 leaves TENSOR out, for the rotation engine
+    parameter ROTATION = 0,
     // common unit parameter, no address lives here
     /* verilator lint_off UNUSEDPARAM */
     parameter AXI_ADDR_W = 40
@@ -147,7 +149,7 @@ module sm_mac #(
   //   FINISH  acc, conv, cprime, or only acc and conv with skip_c
   //   KEYIP   ports 0-2 read ext, key0, key1 of digit 0 then digit 1, port 3
   //           reads acc0 then acc1 when the pass accumulates
-  wire op_tensor = op_reg == MAC_TENSOR;
+  wire op_tensor = (ROTATION == 0) && op_reg == MAC_TENSOR;
   wire op_keyip = op_reg == MAC_KEYIP;
   wire two_steps = op_keyip && (two_digits_reg || acc_in_reg);
 
@@ -236,7 +238,8 @@ module sm_mac #(
   sm_mac_core #(
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
-      .BUTTERFLIES(BUTTERFLIES)
+      .BUTTERFLIES(BUTTERFLIES),
+      .ROTATION   (ROTATION)
   ) u_core (
       .clk       (clk),
       .rst_n     (rst_n),

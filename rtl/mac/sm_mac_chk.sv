@@ -2,7 +2,8 @@
 module sm_mac_chk #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
-    parameter BUTTERFLIES = 16
+    parameter BUTTERFLIES = 16,
+    parameter ROTATION = 0
 ) (
     input                      clk,
     input                      rst_n,
@@ -74,6 +75,10 @@ module sm_mac_chk #(
                pass_p > 32'h4000_0000 && pass_p < 32'h8000_0000 &&
                (pass_op != MAC_KEYIP || pass_ndig == 2'd1 || pass_ndig == 2'd2));
 
+  a_no_tensor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && ROTATION != 0 |-> pass_op != MAC_TENSOR);
+
   a_skip_c_finish :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept && pass_skip_c |-> pass_op == MAC_FINISH);
@@ -132,7 +137,8 @@ endmodule
 bind sm_mac sm_mac_chk #(
     .LOGN_MAX   (LOGN_MAX),
     .L_MAX      (L_MAX),
-    .BUTTERFLIES(BUTTERFLIES)
+    .BUTTERFLIES(BUTTERFLIES),
+    .ROTATION   (ROTATION)
 ) u_sm_mac_chk (
     .clk             (clk),
     .rst_n           (rst_n),

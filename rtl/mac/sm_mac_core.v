@@ -6,7 +6,8 @@
 module sm_mac_core #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
-    parameter BUTTERFLIES = 16
+    parameter BUTTERFLIES = 16,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -94,7 +95,7 @@ module sm_mac_core #(
   wire              acc_ready;
   wire              core_rst_n = rst_n && !flush;
 
-  wire              op_tensor = op == MAC_TENSOR;
+  wire              op_tensor = (ROTATION == 0) && op == MAC_TENSOR;
   wire              op_keyip = op == MAC_KEYIP;
   wire              op_finish = op == MAC_FINISH;
 
@@ -102,8 +103,8 @@ module sm_mac_core #(
   // fold constants t 2^62 mod p, from 2^62 mod p = -(p mu) mod 2^32
   reg  [       2:0] setup_reg;
   reg  [COEF_W-1:0] pmu_reg;
-  reg  [COEF_W-1:0] fold_add_reg                 [1:3];
-  reg  [COEF_W-1:0] fold_sub_reg                 [1:3];
+  reg  [COEF_W-1:0] fold_add_reg                                    [1:3];
+  reg  [COEF_W-1:0] fold_sub_reg                                    [1:3];
 
   wire [COEF_W-1:0] pmu_next = p * mu;
 

@@ -165,6 +165,8 @@ def main():
     parser.add_argument("--chains", type=int, default=24)
     parser.add_argument("--out", required=True)
     parser.add_argument("--ops", default="0,1,2", help="operations of the random chains")
+    parser.add_argument("--no-tensor", action="store_true",
+                        help="leave TENSOR out of the directed chains too, for the rotation build")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
@@ -176,8 +178,10 @@ def main():
     chains = []
 
     # full-rate chain at N = 2^12 for the throughput figures
+    tensor = not args.no_tensor
     chain = Chain(rng, 12, rng.choice(pool), 0)
-    chain.run(TENSOR, [0, 2, 4, 6, 1, 3, 5, 7])
+    if tensor:
+        chain.run(TENSOR, [0, 2, 4, 6, 1, 3, 5, 7])
     chain.run(KEYIP, [8, 10, 12, 9, 11, 13, 0, 2], ndig=2, acc_in=0)
     chain.run(KEYIP, [9, 11, 13, 8, 10, 12, 0, 2], ndig=2, acc_in=1)
     chain.run(KEYIP, [9, 11, 13, 8, 10, 12, 0, 2], ndig=1, acc_in=0)
@@ -191,7 +195,8 @@ def main():
         chain.image = [[[p - 1] * COEFS for _ in range(chain.words)] for _ in range(SLOTS)]
         chain.initial = [[list(w) for w in slot] for slot in chain.image]
         chain.run(KEYIP, [0, 2, 4, 6, 8, 10, 12, 14], ndig=2, acc_in=1)
-        chain.run(TENSOR, [1, 3, 5, 7, 3, 5, 7, 0])
+        if tensor:
+            chain.run(TENSOR, [1, 3, 5, 7, 3, 5, 7, 0])
         chain.run(FINISH, [9, 11, 13, 15, 0, 0, 0, 0])
         chains.append(chain)
 

@@ -5,6 +5,7 @@ module tb_mac;
   parameter int LOGN_MAX = 14;
   parameter int L_MAX = 8;
   parameter int AXI_ADDR_W = 40;
+  parameter int ROTATION = 0;
 
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -50,6 +51,7 @@ module tb_mac;
     .LOGN_MAX   (LOGN_MAX),
     .L_MAX      (L_MAX),
     .BUTTERFLIES(BUTTERFLIES),
+    .ROTATION   (ROTATION),
     .AXI_ADDR_W (AXI_ADDR_W)
   ) dut (
     .clk         (clk),
@@ -584,8 +586,8 @@ module tb_mac;
 
     clock(10);
     if (outstanding.size() != 0) fail("passes left without done");
-    $display("seed %0d BUTTERFLIES %0d LOGN_MAX %0d chains %0d", seed, BUTTERFLIES, LOGN_MAX,
-             chains);
+    $display("seed %0d BUTTERFLIES %0d LOGN_MAX %0d ROTATION %0d chains %0d", seed, BUTTERFLIES,
+             LOGN_MAX, ROTATION, chains);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
