@@ -512,6 +512,7 @@ module sm_rot_top #(
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
       .BUTTERFLIES(BUTTERFLIES),
+      .ROTATION   (1),
       .AXI_ADDR_W (AXI_ADDR_W)
   ) u_mac (
       .clk         (clk),
