@@ -667,7 +667,10 @@ A FINISH pass with ``pass_skip_c`` set has no c'. Port 2 then issues no read,
 and sm_mac hands the core a zero word in its place, so the result is
 ``(acc + H - conv) P_INV mod p``. The rotation engine sets the flag for the
 FINISH of acc1, and sm_top ties it low. sm_mac ignores the flag for other
-operations.
+operations. With the parameter ``ROTATION`` set, sm_mac has no TENSOR (the
+rotation engine never issues one). The Karatsuba pre-adds and the TENSOR
+operand and sum paths are then left out, while KEYIP and FINISH work as
+described here.
 
 A port holds its request in a register until it is granted and gives writes
 priority over reads. Returning data goes into an eight-word queue, and a read
@@ -1309,7 +1312,7 @@ sm_cmd      ``ID_VALUE = ID_ROT_ENGINE``, ``cmd_galois`` to sm_seq
 sm_dma      as in sm_top
 sm_spad     ``CLIENTS = 9``, sm_auto on port 8 (``PORT_AUTO``)
 sm_ntt      as in sm_top
-sm_mac      ``pass_skip_c`` from ``mac_skip_c`` of sm_seq
+sm_mac      ``ROTATION = 1``, ``pass_skip_c`` from ``mac_skip_c`` of sm_seq
 sm_bconv    ``ROTATION = 1``
 sm_seq      ``ROTATION = 1``, the ROTATE program and the automorphism queue
 sm_auto     the automorphism limb pass
