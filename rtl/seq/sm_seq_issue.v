@@ -637,7 +637,7 @@ module sm_seq_issue #(
       assign auto_p = auto_p_reg;
 
       wire unused_auto_next = auto_head_valid || (|auto_next[AUTO_W-1:A_ENTRY+5]) ||
-                              (|auto_next[A_ENTRY-1:0]);
+                              (|auto_next[A_ENTRY-1:0]) || (|auto_head[A_ENTRY+:5]);
     end else begin : g_no_auto
       assign auto_in_ready   = 1'b0;
       assign auto_head_load  = 1'b0;
