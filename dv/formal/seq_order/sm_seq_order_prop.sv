@@ -7,7 +7,8 @@ module sm_seq_order_prop #(
     parameter L_MAX = 2,
     parameter AXI_ADDR_W = 24,
     // watch a slot (1) or a workspace limb (0)
-    parameter WATCH_SLOTS = 1
+    parameter WATCH_SLOTS = 1,
+    parameter ROTATION = 0
 ) (
     input clk,
 
@@ -19,6 +20,7 @@ module sm_seq_order_prop #(
     input [AXI_ADDR_W-1:0] cmd_addr_b,
     input [AXI_ADDR_W-1:0] cmd_addr_key,
     input [AXI_ADDR_W-1:0] cmd_addr_out,
+    input [          31:0] cmd_galois,
     input                  cpl_ready,
     input [          31:0] set_cfg,
     input [          31:0] set_t,
@@ -47,6 +49,8 @@ module sm_seq_order_prop #(
     input mac_done,
     input col_ready,
     input col_done,
+    input auto_ready_free,
+    input auto_done_free,
 
     // errors and idle flags
     input dma_err_valid,
@@ -54,6 +58,7 @@ module sm_seq_order_prop #(
     input ntt_idle,
     input mac_idle,
     input col_idle,
+    input auto_idle_free,
 
     // picks the watched pass among the candidates
     input pick
@@ -70,6 +75,7 @@ module sm_seq_order_prop #(
   localparam [2:0] UNIT_LOAD = 3'd2;
   localparam [2:0] UNIT_STORE = 3'd3;
   localparam [2:0] UNIT_COL = 3'd4;
+  localparam [2:0] UNIT_AUTO = 3'd5;
   localparam [1:0] MAC_KEYIP = 2'd1;
 
   reg init_reg = 1'b0;
@@ -119,6 +125,9 @@ module sm_seq_order_prop #(
   wire [      AW-1:0] col_out_base;
   wire                unit_abort;
   wire                mac_skip_c;
+  wire                auto_ready = (ROTATION != 0) && auto_ready_free;
+  wire                auto_done = (ROTATION != 0) && auto_done_free;
+  wire                auto_idle = (ROTATION == 0) || auto_idle_free;
   wire                auto_valid;
   wire [         3:0] auto_src_slot;
   wire [         3:0] auto_dst_slot;
@@ -129,7 +138,8 @@ module sm_seq_order_prop #(
   sm_seq #(
       .LOGN_MAX  (LOGN_MAX),
       .L_MAX     (L_MAX),
-      .AXI_ADDR_W(AW)
+      .AXI_ADDR_W(AW),
+      .ROTATION  (ROTATION)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n_reg),
@@ -141,7 +151,7 @@ module sm_seq_order_prop #(
       .cmd_addr_b   (cmd_addr_b),
       .cmd_addr_key (cmd_addr_key),
       .cmd_addr_out (cmd_addr_out),
-      .cmd_galois   (32'd0),
+      .cmd_galois   (cmd_galois),
       .cpl_valid    (cpl_valid),
       .cpl_ready    (cpl_ready),
       .cpl_status   (cpl_status),
@@ -204,14 +214,14 @@ module sm_seq_order_prop #(
       .col_out_base (col_out_base),
       .col_done     (col_done),
       .auto_valid   (auto_valid),
-      .auto_ready   (1'b0),
+      .auto_ready   (auto_ready),
       .auto_src_slot(auto_src_slot),
       .auto_dst_slot(auto_dst_slot),
       .auto_logn    (auto_logn),
       .auto_p       (auto_p),
       .auto_h       (auto_h),
-      .auto_done    (1'b0),
-      .auto_idle    (1'b1),
+      .auto_done    (auto_done),
+      .auto_idle    (auto_idle),
       .dma_err_valid(dma_err_valid),
       .unit_abort   (unit_abort),
       .dma_idle     (dma_idle),
@@ -252,6 +262,7 @@ module sm_seq_order_prop #(
   wire ntt_fire = ntt_valid && ntt_ready;
   wire mac_fire = mac_valid && mac_ready;
   wire col_fire = col_valid && col_ready;
+  wire auto_fire = auto_valid && auto_ready;
   wire x_fire = x_valid && x_ready;
   wire ld_fire = x_fire && !x_write;
   wire st_fire = x_fire && x_write;
@@ -282,6 +293,9 @@ module sm_seq_order_prop #(
   reg [CW-1:0] ld_iss_reg;
   reg [CW-1:0] st_app_reg;
   reg [CW-1:0] st_iss_reg;
+  reg [CW-1:0] auto_app_reg;
+  reg [CW-1:0] auto_iss_reg;
+  reg [CW-1:0] auto_cmp_reg;
 
   // transfers of the watched slot, and stores per slot, in tag order
   reg [CW-1:0] ldw_app_reg;
@@ -310,6 +324,9 @@ module sm_seq_order_prop #(
       ld_iss_reg <= {CW{1'b0}};
       st_app_reg <= {CW{1'b0}};
       st_iss_reg <= {CW{1'b0}};
+      auto_app_reg <= {CW{1'b0}};
+      auto_iss_reg <= {CW{1'b0}};
+      auto_cmp_reg <= {CW{1'b0}};
       ldw_app_reg <= {CW{1'b0}};
       ldw_cmp_reg <= {CW{1'b0}};
       stw_app_reg <= {CW{1'b0}};
@@ -328,6 +345,9 @@ module sm_seq_order_prop #(
       if (pr_fire && pr_unit == UNIT_COL) col_app_reg <= col_app_reg + 1'b1;
       if (pr_fire && pr_unit == UNIT_LOAD) ld_app_reg <= ld_app_reg + 1'b1;
       if (pr_fire && pr_unit == UNIT_STORE) st_app_reg <= st_app_reg + 1'b1;
+      if (pr_fire && pr_unit == UNIT_AUTO) auto_app_reg <= auto_app_reg + 1'b1;
+      if (auto_fire) auto_iss_reg <= auto_iss_reg + 1'b1;
+      if (auto_done) auto_cmp_reg <= auto_cmp_reg + 1'b1;
       if (ntt_fire) ntt_iss_reg <= ntt_iss_reg + 1'b1;
       if (mac_fire) mac_iss_reg <= mac_iss_reg + 1'b1;
       if (col_fire) col_iss_reg <= col_iss_reg + 1'b1;
@@ -364,6 +384,7 @@ module sm_seq_order_prop #(
       if (ntt_done) assume (!dropped_reg && ntt_cmp_reg != ntt_iss_reg);
       if (mac_done) assume (!dropped_reg && mac_cmp_reg != mac_iss_reg);
       if (col_done) assume (!dropped_reg && col_cmp_reg != col_iss_reg);
+      if (auto_done) assume (!dropped_reg && auto_cmp_reg != auto_iss_reg);
       if (x_rd_done) begin
         assume (x_rd_done_slot < NS && !dma_closed);
         assume (ld_open_reg[x_rd_done_slot] != {OW{1'b0}});
@@ -396,6 +417,7 @@ module sm_seq_order_prop #(
       UNIT_MAC: rec_index = mac_app_reg;
       UNIT_COL: rec_index = col_app_reg;
       UNIT_LOAD: rec_index = ld_app_reg;
+      UNIT_AUTO: rec_index = auto_app_reg;
       default: rec_index = st_app_reg;
     endcase
   end
@@ -428,6 +450,10 @@ module sm_seq_order_prop #(
   reg [CW-1:0] sa_index_reg;
   reg cw_valid_reg;
   reg [CW-1:0] cw_index_reg;
+  reg aw_valid_reg;
+  reg [CW-1:0] aw_index_reg;
+  reg aa_valid_reg;
+  reg [CW-1:0] aa_index_reg;
   reg sw_valid_reg[0:NS-1];
   reg [CW-1:0] sw_index_reg[0:NS-1];
 
@@ -441,6 +467,8 @@ module sm_seq_order_prop #(
       lw_valid_reg <= 1'b0;
       sa_valid_reg <= 1'b0;
       cw_valid_reg <= 1'b0;
+      aw_valid_reg <= 1'b0;
+      aa_valid_reg <= 1'b0;
       for (s = 0; s < NS; s = s + 1) begin
         sw_valid_reg[s] <= 1'b0;
       end
@@ -479,6 +507,14 @@ module sm_seq_order_prop #(
           cw_valid_reg <= 1'b1;
           cw_index_reg <= col_app_reg;
         end
+        if (pr_unit == UNIT_AUTO && rec_wr_slot) begin
+          aw_valid_reg <= 1'b1;
+          aw_index_reg <= auto_app_reg;
+        end
+        if (pr_unit == UNIT_AUTO && (rec_wr_slot || rec_rd_slot)) begin
+          aa_valid_reg <= 1'b1;
+          aa_index_reg <= auto_app_reg;
+        end
         for (s = 0; s < NS; s = s + 1) begin
           if (rec_store && rec_wr_limb && pr_slot == s) begin
             sw_valid_reg[s] <= 1'b1;
@@ -499,6 +535,7 @@ module sm_seq_order_prop #(
       UNIT_MAC: w_issue = mac_fire && mac_iss_reg == w_index_reg;
       UNIT_COL: w_issue = col_fire && col_iss_reg == w_index_reg;
       UNIT_LOAD: w_issue = ld_fire && ld_iss_reg == w_index_reg;
+      UNIT_AUTO: w_issue = auto_fire && auto_iss_reg == w_index_reg;
       default: w_issue = st_fire && st_iss_reg == w_index_reg;
     endcase
     w_issue = w_issue && picked_reg && !w_issued_reg;
@@ -510,6 +547,7 @@ module sm_seq_order_prop #(
       UNIT_NTT: w_same = ntt_slot == w_slot_reg;
       UNIT_MAC: w_same = mac_op == w_kind_reg[1:0];
       UNIT_COL: w_same = col_kind == w_kind_reg;
+      UNIT_AUTO: w_same = auto_dst_slot == w_slot_reg;
       default: w_same = x_slot == w_slot_reg;
     endcase
   end
@@ -520,7 +558,9 @@ module sm_seq_order_prop #(
   wire mac_any_open = ma_valid_reg && mac_cmp_reg <= ma_index_reg;
   wire load_writer_open = lw_valid_reg && ldw_cmp_reg <= lw_index_reg;
   wire store_reader_open = sa_valid_reg && stw_cmp_reg <= sa_index_reg;
-  wire slot_source = nw_valid_reg || mw_valid_reg || lw_valid_reg;
+  wire auto_writer_open = aw_valid_reg && auto_cmp_reg <= aw_index_reg;
+  wire auto_any_open = aa_valid_reg && auto_cmp_reg <= aa_index_reg;
+  wire slot_source = nw_valid_reg || mw_valid_reg || lw_valid_reg || aw_valid_reg;
   reg store_writer_open;
   reg store_source;
   always @(*) begin
@@ -542,6 +582,7 @@ module sm_seq_order_prop #(
       if (col_fire) assert (col_iss_reg != col_app_reg);
       if (ld_fire) assert (ld_iss_reg != ld_app_reg);
       if (st_fire) assert (st_iss_reg != st_app_reg);
+      if (auto_fire) assert (auto_iss_reg != auto_app_reg);
 
       if (w_issue) begin
         // the issued pass is the watched one
@@ -550,11 +591,12 @@ module sm_seq_order_prop #(
           // reads after every earlier writer, writes after every earlier access
           if (w_rd_reg) begin
             assert (!ntt_writer_open && !mac_writer_open && !load_writer_open);
+            assert (!auto_writer_open);
             assert (slot_source);
           end
           if (w_wr_reg) begin
             assert (!ntt_writer_open && !mac_any_open && !load_writer_open);
-            assert (!store_reader_open);
+            assert (!store_reader_open && !auto_any_open);
           end
         end else begin
           // a limb is read after every earlier writer has its write response
@@ -571,6 +613,7 @@ module sm_seq_order_prop #(
       cover (w_issue && w_unit_reg == UNIT_MAC);
       cover (w_issue && w_unit_reg == UNIT_STORE);
       cover (w_issue && w_unit_reg == UNIT_LOAD && WATCH_SLOTS == 0);
+      cover (w_issue && w_unit_reg == UNIT_AUTO);
     end
   end
 
