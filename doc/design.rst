@@ -1078,10 +1078,14 @@ State         Action
 ``S_CPL``     Offer the status to sm_cmd
 ============= ===============================================================
 
+The rotation build adds ``S_GALOIS`` between ``S_LAYOUT`` and ``S_START``,
+described under Rotation build below.
+
 Expander
 ~~~~~~~~
 
-``sm_seq_expand`` walks the 85-word ROM of ``sm_seq_rom``. A 26-bit
+``sm_seq_expand`` walks the 85-word ROM of ``sm_seq_rom`` (58 words in the
+rotation build). A 26-bit
 micro-instruction has a control kind (3 bits), a condition (4), a pass template
 (5), an argument (2), a loop counter (2), a loop bound (3) and a target (7).
 
@@ -1093,11 +1097,13 @@ SKIP     Jump to the target unless the condition holds
 LOOP     Clear a counter (index, chunk, digit or poly)
 NEXT     Increment the counter and jump back to the target while below the
          bound (``l + k + 1``, ``l + alpha + 1``, dnum, chunks, digits of
-         the chunk)
+         the chunk, or l in the rotation build)
 END      Stop
 ======== ====================================================================
 
-The 19 templates name the pass and its operands relative to the loop counters.
+The 19 templates of the multiply program name the pass and its operands
+relative to the loop counters, and the rotation build adds three (ALOAD, AUTO
+and ASTORE).
 Lagging templates (INTT, STORE, FINISH and their loads) use index j - 1 and
 the look-ahead loads j + 1. Control words take one cycle each and never wait. A
 pass goes through three registered stages: capture of the template and
@@ -1153,6 +1159,84 @@ is after all its write responses. A LOAD from the workspace waits for the bit
 of its limb, and a column pass for all bits of its input range. Because each
 workspace limb is written once per command, no pass needs to wait before
 writing one.
+
+Rotation build
+~~~~~~~~~~~~~~
+
+With ``ROTATION = 1`` the same sequencer runs ROTATE, CONJ and GALOIS for
+``sm_rot_top`` (Rotation engine interface specification). The ROM holds the
+rotation program in place of MUL and MUL_RELIN, and the two multiply opcodes
+end with BAD_PARAM. With ``ROTATION = 0`` every rotation path is a constant,
+so the multiply build is the same logic as before.
+
+The checks are those of the multiply engine without t, k, the B run and
+``ADDR_B``. ``S_CHECK_P`` adds the Galois word, which is latched with the
+command. For ROTATE the magnitude of the step, formed in ``S_LATCH``, must
+have no bit at or above ``log2 N - 1``, and for GALOIS g must be odd with no
+bit at or above ``log2 N + 1``. A set that passes goes through ``S_LAYOUT``,
+which pulses ``start`` of ``sm_auto_galois``, and waits in ``S_GALOIS`` for its
+``done``. The unit keeps h until the next start, and sm_seq hands it to sm_auto
+unchanged as ``auto_h`` with every pass. Nothing goes to memory before
+``S_START``, so a failed check costs only the descriptor and the record.
+
+The program, with i a q limb and j a key-switching index over P then q:
+
+.. code-block:: text
+
+   LOAD, NTT key0, key1 of index 0 for the digits of chunk 0     (hoisted)
+   for i = 0 .. l-1
+       LOAD c1 limb i;  AUTO;  STORE to AC1 + i
+       if i is the last limb of digit d:  MODUP digit d from AC1
+   for i = 0 .. l-1
+       LOAD c0 limb i;  AUTO;  STORE to AC0 + i
+   for j = 0 .. l+alpha                      (the MUL_RELIN loop)
+       ...
+       q index:  LOAD conv0, AC0 limb;  FINISH 0;  STORE out0
+                 LOAD conv1;            FINISH 1 (no c');  STORE out1
+
+The workspace holds AC1, AC0, EXT, ACCP and CONV in that order, so
+``reg_cp`` points at AC0 and ``reg_ext`` at limb ``2 l``. The key-switching
+templates are those of MUL_RELIN, and FINISH 0 finds sigma_g(c0) where
+MUL_RELIN finds c0'. FINISH 1 names no c' slot in its read mask, and
+``mac_skip_c`` is raised for a FINISH whose read mask leaves out its third
+operand, so sm_mac adds zero and the scoreboard never waits on slot 9 for it.
+
+An input limb goes through an even or odd slot pair by limb parity: LOAD into
+6 or 8, AUTO from there into 7 or 9, and STORE from 7 or 9. Two pairs let the
+load of limb i + 1 run while sm_auto works on limb i, and neither pair shares a
+group with the hoisted key NTTs in slots 1, 2, 4 and 5. The expander finds the
+last limb of a digit with ``digit_end_reg``, which starts at alpha (the size of
+digit 0) and grows by the size of the next digit at every MODUP.
+
+The AUTO queue (four entries) sits beside the other queues. An AUTO pass reads
+its source slot and writes its destination, so it copies the writer count of
+the source and both counts of the destination when it is appended. Its head
+reads p through table port A after the NTT and MAC heads. Accepted passes wait
+in a four-entry in-flight FIFO and retire on ``auto_done``. ``auto_idle`` joins
+the idle flags of the abort, and ``drained`` waits for the AUTO queue too.
+
+The output may overlap the input anywhere, so every input read must have
+returned before the first output write. The c1 limbs are covered by the data
+flow, because the first FINISH needs every EXT limb and so every AC1 limb. The
+c0 limbs are not, since FINISH of limb i reads only AC0 + i. They are covered
+by slot reuse instead. The first FINISH loads conv0 into slot 8 and must wait
+for every earlier access to slot 8, which includes every c0 LOAD and AUTO of
+an odd limb. KEYIP of the last P index (or, for an odd alpha, of the first q
+index) writes slots 6 and 7 ahead of that FINISH on its dependency chain, so it
+also waits for the even c0 limbs. ``sm_seq_chk`` asserts the result
+(``a_input_read_first``).
+
+At N = 2^14, l = 8, dnum = 2 the program runs 96 NTT passes, so the butterfly
+bound is 688,128 cycles. sm_auto works for 16 passes of N/4 cycles (65,536
+cycles) beside sm_ntt. The prologue is AUTO of c1 and the two MODUPs, each
+MODUP writing 12 limbs. The four hoisted key NTTs cover about 29 k cycles of
+it. The unit testbench (fake units, 300-cycle reads) measures 745,532 cycles
+for this point, 1.08 times the bound, against 1.3 times as the target.
+
+The seq_order proof has two bounded tasks for this build, ``rot_slot`` and
+``rot_limb``, at the size and depth (40 cycles) of ``slot`` and ``limb``. They
+take ``done`` of ``sm_auto_galois`` as a free input, so that the program starts
+early whatever the unit's latency. ``make formal`` does not run them.
 
 Command front end (sm_cmd)
 --------------------------
