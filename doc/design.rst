@@ -434,11 +434,17 @@ Scratchpad (sm_spad)
 
 The scratchpad holds 32 banks of 256-bit words, ``2^LOGN_MAX / 16`` rows deep
 (1,024 at the default), behind ``sm_ram_sp``. Group g is banks
-``4g`` to ``4g + 3``. Each bank has its own round-robin arbiter over the eight
+``4g`` to ``4g + 3``. Each bank has its own round-robin arbiter over the
 client ports, whose pointer moves past the last port granted. The grant is
 combinational, and a port's ``ready`` is the OR of its grants over all banks.
 A request to a group owned by sm_ntt is masked before arbitration, and the NTT
 lanes write the bank input registers directly, without arbitration.
+
+The number of client ports is the parameter ``CLIENTS``. sm_top has eight, as
+listed under Scratchpad ports, and sm_rot_top has nine, with sm_auto on port 8
+(``PORT_AUTO``). Every arbiter is ``CLIENTS`` requests wide, so a waiting port
+sees at most ``CLIENTS - 1`` other grants before its own. The unit bench runs
+the nine-port build as well as the three builds with eight.
 
 ===== ============================================================
 Cycle Client read accepted at t
@@ -656,6 +662,15 @@ KEYIP     ext, key0, key1 on ports 0 to 2  acc0, acc1 on port 3, or with
           ``acc_in``
 FINISH    acc, conv, c' on ports 0 to 2    out on port 3
 ========= ================================ ================================
+
+A FINISH pass with ``pass_skip_c`` set has no c'. Port 2 then issues no read,
+and sm_mac hands the core a zero word in its place, so the result is
+``(acc + H - conv) P_INV mod p``. The rotation engine sets the flag for the
+FINISH of acc1, and sm_top ties it low. sm_mac ignores the flag for other
+operations. With the parameter ``ROTATION`` set, sm_mac has no TENSOR (the
+rotation engine never issues one). The Karatsuba pre-adds and the TENSOR
+operand and sum paths are then left out, while KEYIP and FINISH work as
+described here.
 
 A port holds its request in a register until it is granted and gives writes
 priority over reads. Returning data goes into an eight-word queue, and a read
@@ -1117,10 +1132,14 @@ State         Action
 ``S_CPL``     Offer the status to sm_cmd
 ============= ===============================================================
 
+The rotation build adds ``S_GALOIS`` between ``S_LAYOUT`` and ``S_START``,
+described under Rotation build below.
+
 Expander
 ~~~~~~~~
 
-``sm_seq_expand`` walks the 85-word ROM of ``sm_seq_rom``. A 26-bit
+``sm_seq_expand`` walks the 85-word ROM of ``sm_seq_rom`` (58 words in the
+rotation build). A 26-bit
 micro-instruction has a control kind (3 bits), a condition (4), a pass template
 (5), an argument (2), a loop counter (2), a loop bound (3) and a target (7).
 
@@ -1132,11 +1151,13 @@ SKIP     Jump to the target unless the condition holds
 LOOP     Clear a counter (index, chunk, digit or poly)
 NEXT     Increment the counter and jump back to the target while below the
          bound (``l + k + 1``, ``l + alpha + 1``, dnum, chunks, digits of
-         the chunk)
+         the chunk, or l in the rotation build)
 END      Stop
 ======== ====================================================================
 
-The 19 templates name the pass and its operands relative to the loop counters.
+The 19 templates of the multiply program name the pass and its operands
+relative to the loop counters, and the rotation build adds three (ALOAD, AUTO
+and ASTORE).
 Lagging templates (INTT, STORE, FINISH and their loads) use index j - 1 and
 the look-ahead loads j + 1. Control words take one cycle each and never wait. A
 pass goes through three registered stages: capture of the template and
@@ -1193,6 +1214,84 @@ of its limb, and a column pass for all bits of its input range. Because each
 workspace limb is written once per command, no pass needs to wait before
 writing one.
 
+Rotation build
+~~~~~~~~~~~~~~
+
+With ``ROTATION = 1`` the same sequencer runs ROTATE, CONJ and GALOIS for
+``sm_rot_top`` (Rotation engine interface specification). The ROM holds the
+rotation program in place of MUL and MUL_RELIN, and the two multiply opcodes
+end with BAD_PARAM. With ``ROTATION = 0`` every rotation path is a constant,
+so the multiply build is the same logic as before.
+
+The checks are those of the multiply engine without t, k, the B run and
+``ADDR_B``. ``S_CHECK_P`` adds the Galois word, which is latched with the
+command. For ROTATE the magnitude of the step, formed in ``S_LATCH``, must
+have no bit at or above ``log2 N - 1``, and for GALOIS g must be odd with no
+bit at or above ``log2 N + 1``. A set that passes goes through ``S_LAYOUT``,
+which pulses ``start`` of ``sm_auto_galois``, and waits in ``S_GALOIS`` for its
+``done``. The unit keeps h until the next start, and sm_seq hands it to sm_auto
+unchanged as ``auto_h`` with every pass. Nothing goes to memory before
+``S_START``, so a failed check costs only the descriptor and the record.
+
+The program, with i a q limb and j a key-switching index over P then q:
+
+.. code-block:: text
+
+   LOAD, NTT key0, key1 of index 0 for the digits of chunk 0     (hoisted)
+   for i = 0 .. l-1
+       LOAD c1 limb i;  AUTO;  STORE to AC1 + i
+       if i is the last limb of digit d:  MODUP digit d from AC1
+   for i = 0 .. l-1
+       LOAD c0 limb i;  AUTO;  STORE to AC0 + i
+   for j = 0 .. l+alpha                      (the MUL_RELIN loop)
+       ...
+       q index:  LOAD conv0, AC0 limb;  FINISH 0;  STORE out0
+                 LOAD conv1;            FINISH 1 (no c');  STORE out1
+
+The workspace holds AC1, AC0, EXT, ACCP and CONV in that order, so
+``reg_cp`` points at AC0 and ``reg_ext`` at limb ``2 l``. The key-switching
+templates are those of MUL_RELIN, and FINISH 0 finds sigma_g(c0) where
+MUL_RELIN finds c0'. FINISH 1 names no c' slot in its read mask, and
+``mac_skip_c`` is raised for a FINISH whose read mask leaves out its third
+operand, so sm_mac adds zero and the scoreboard never waits on slot 9 for it.
+
+An input limb goes through an even or odd slot pair by limb parity: LOAD into
+6 or 8, AUTO from there into 7 or 9, and STORE from 7 or 9. Two pairs let the
+load of limb i + 1 run while sm_auto works on limb i, and neither pair shares a
+group with the hoisted key NTTs in slots 1, 2, 4 and 5. The expander finds the
+last limb of a digit with ``digit_end_reg``, which starts at alpha (the size of
+digit 0) and grows by the size of the next digit at every MODUP.
+
+The AUTO queue (four entries) sits beside the other queues. An AUTO pass reads
+its source slot and writes its destination, so it copies the writer count of
+the source and both counts of the destination when it is appended. Its head
+reads p through table port A after the NTT and MAC heads. Accepted passes wait
+in a four-entry in-flight FIFO and retire on ``auto_done``. ``auto_idle`` joins
+the idle flags of the abort, and ``drained`` waits for the AUTO queue too.
+
+The output may overlap the input anywhere, so every input read must have
+returned before the first output write. The c1 limbs are covered by the data
+flow, because the first FINISH needs every EXT limb and so every AC1 limb. The
+c0 limbs are not, since FINISH of limb i reads only AC0 + i. They are covered
+by slot reuse instead. The first FINISH loads conv0 into slot 8 and must wait
+for every earlier access to slot 8, which includes every c0 LOAD and AUTO of
+an odd limb. KEYIP of the last P index (or, for an odd alpha, of the first q
+index) writes slots 6 and 7 ahead of that FINISH on its dependency chain, so it
+also waits for the even c0 limbs. ``sm_seq_chk`` asserts the result
+(``a_input_read_first``).
+
+At N = 2^14, l = 8, dnum = 2 the program runs 96 NTT passes, so the butterfly
+bound is 688,128 cycles. sm_auto works for 16 passes of N/4 cycles (65,536
+cycles) beside sm_ntt. The prologue is AUTO of c1 and the two MODUPs, each
+MODUP writing 12 limbs. The four hoisted key NTTs cover about 29 k cycles of
+it. The unit testbench (fake units, 300-cycle reads) measures 745,532 cycles
+for this point, 1.08 times the bound, against 1.3 times as the target.
+
+The seq_order proof has two bounded tasks for this build, ``rot_slot`` and
+``rot_limb``, at the size and depth (40 cycles) of ``slot`` and ``limb``. They
+take ``done`` of ``sm_auto_galois`` as a free input, so that the program starts
+early whatever the unit's latency. ``make formal`` does not run them.
+
 Command front end (sm_cmd)
 --------------------------
 
@@ -1247,6 +1346,16 @@ sets ``FATAL`` and leaves the indices, and after ``FATAL_CLEAR`` the frozen
 record, ``CYCLES`` included, is written to the same slot again. ``ACTIVE`` is
 high while an entry is pending or the state is not ``S_IDLE``.
 
+The ring engine also captures the ``GALOIS`` word (descriptor bytes 40 to 43,
+bits 95 to 64 of the second word) in ``S_FETCH_WAIT`` and hands it to sm_seq
+with the other command fields as ``cmd_galois``. sm_cmd checks neither the
+opcode nor this word, because what is valid depends on the engine and sm_seq
+validates both. At the 128-bit build sm_dma assembles the four descriptor beats
+into the same two words, so the capture does not depend on the bus width. The
+ID register returns the parameter ``ID_VALUE``, which defaults to
+``ID_MUL_ENGINE`` (``0x534D0100``). sm_rot_top sets it to ``ID_ROT_ENGINE``
+(``0x53520100``).
+
 ``RESUME`` only clears ``HALTED``, and ``FATAL_CLEAR`` only acts in ``S_FATAL``,
 so either one written in another state is lost. A halt raised in the same cycle
 as a ``RESUME`` wins. The ``ERR_INFO`` and ``ERR_ADDR`` registers copy the
@@ -1277,6 +1386,39 @@ An AXI error ends a command through the following sequence.
 
 Because all units have come to rest before the scoreboard is cleared, no
 completion of the failed command can be counted for the next one.
+
+Rotation engine top
+-------------------
+
+``sm_rot_top`` is the rotation engine of ``rotation.rst``. It has exactly the
+ports and build parameters of sm_top and is built from the same units, each
+with its rotation options set, plus sm_auto. Nothing in sm_top changes with
+these options, because every option defaults to the multiply engine.
+
+=========== ==================================================================
+Unit        In sm_rot_top
+=========== ==================================================================
+sm_cmd      ``ID_VALUE = ID_ROT_ENGINE``, ``cmd_galois`` to sm_seq
+sm_dma      as in sm_top
+sm_spad     ``CLIENTS = 9``, sm_auto on port 8 (``PORT_AUTO``)
+sm_ntt      as in sm_top
+sm_mac      ``ROTATION = 1``, ``pass_skip_c`` from ``mac_skip_c`` of sm_seq
+sm_bconv    ``ROTATION = 1``
+sm_seq      ``ROTATION = 1``, the ROTATE program and the automorphism queue
+sm_auto     the automorphism limb pass
+=========== ==================================================================
+
+sm_seq drives sm_auto through the same kind of pass port as the other compute
+units (``auto_valid`` to ``auto_idle``), and sm_auto reads and writes the
+scratchpad on port 8 only. sm_auto takes ``unit_abort`` like the other units,
+and sm_seq counts its ``idle`` among the units that must be idle before it
+leaves ``S_ABORT``, so the sequence under Aborting a command holds unchanged.
+In sm_top the automorphism port of sm_seq is tied off (``auto_ready`` and
+``auto_done`` low, ``auto_idle`` high) and ``pass_skip_c`` is tied low.
+
+The file list is ``rtl/sm_rot_top.f`` and the checker list
+``rtl/sm_rot_chk.f``. ``make lint`` runs the rotation engine on every shipped
+build as ``lint-rot-<build>``, and ``make elab`` reads it after sm_top.
 
 Utilization
 -----------

@@ -7,7 +7,8 @@ module sm_seq_expand #(
     parameter LOGN_MAX = 14,
     parameter L_MAX = 8,
     parameter BUTTERFLIES = 16,
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter ROTATION = 0
 ) (
     input clk,
     input rst_n,
@@ -81,10 +82,13 @@ module sm_seq_expand #(
   reg  [      1:0] chunk_reg;
   reg              digit_reg;
   reg  [      2:0] poly_reg;
+  reg  [      5:0] digit_end_reg;
 
   wire [UOP_W-1:0] uop;
 
-  sm_seq_rom u_rom (
+  sm_seq_rom #(
+      .ROTATION(ROTATION)
+  ) u_rom (
       .pc (pc_reg),
       .uop(uop)
   );
@@ -114,6 +118,11 @@ module sm_seq_expand #(
   wire              prefetched = first_chunk && !first_index && (!digit_reg || (u_arg == 2'd0));
   wire              hoisted = first_chunk && first_index && (u_arg != 2'd0);
 
+  // rotation: the limb after the current MODUP digit, and the size of the next digit
+  wire [       5:0] poly_step = {3'd0, poly_reg} + 6'd1;
+  wire [       5:0] next_size = {2'b00, digit_small} + {5'd0, poly_step < {2'b00, digit_extra}};
+  wire              digit_end = index_inc == digit_end_reg;
+
   reg               cond_true;
   always @(*) begin
     case (u_cond)
@@ -130,6 +139,9 @@ module sm_seq_expand #(
       CD_KNTT:  cond_true = !hoisted;
       default:  cond_true = 1'b0;
     endcase
+    if ((ROTATION != 0) && (u_cond == CD_DIGEND)) begin
+      cond_true = digit_end;
+    end
   end
 
   reg [5:0] loop_count;
@@ -148,6 +160,9 @@ module sm_seq_expand #(
       B_CHUNKS: loop_bound = {3'd0, chunks};
       default:  loop_bound = {4'd0, chunk_digits};
     endcase
+    if ((ROTATION != 0) && (u_bnd == B_QL)) begin
+      loop_bound = {2'b00, prm_l};
+    end
   end
   wire [5:0] loop_step = loop_count + 6'd1;
   wire       loop_again = loop_step < loop_bound;
@@ -206,6 +221,18 @@ module sm_seq_expand #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      digit_end_reg <= 6'd0;
+    end else if (step && (u_var == V_POLY)) begin
+      if (u_ctl == CTL_LOOP) begin
+        digit_end_reg <= {2'b00, prm_alpha};
+      end else if (u_ctl == CTL_NEXT) begin
+        digit_end_reg <= digit_end_reg + next_size;
+      end
+    end
+  end
+
   // stage 1: template and counters
   reg [TMPL_W-1:0] cap_tmpl_reg;
   reg [       1:0] cap_arg_reg;
@@ -260,7 +287,8 @@ module sm_seq_expand #(
   sm_seq_decode #(
       .LOGN_MAX   (LOGN_MAX),
       .L_MAX      (L_MAX),
-      .BUTTERFLIES(BUTTERFLIES)
+      .BUTTERFLIES(BUTTERFLIES),
+      .ROTATION   (ROTATION)
   ) u_decode (
       .is_mul      (is_mul),
       .prm_l       (prm_l),

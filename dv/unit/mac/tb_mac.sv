@@ -5,6 +5,7 @@ module tb_mac;
   parameter int LOGN_MAX = 14;
   parameter int L_MAX = 8;
   parameter int AXI_ADDR_W = 40;
+  parameter int ROTATION = 0;
 
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -33,6 +34,7 @@ module tb_mac;
   logic [        31:0] pass_mu;
   logic [        31:0] pass_half_p;
   logic [        31:0] pass_p_inv;
+  logic                pass_skip_c;
   logic                pass_done;
   logic                abort;
   logic                idle;
@@ -49,6 +51,7 @@ module tb_mac;
     .LOGN_MAX   (LOGN_MAX),
     .L_MAX      (L_MAX),
     .BUTTERFLIES(BUTTERFLIES),
+    .ROTATION   (ROTATION),
     .AXI_ADDR_W (AXI_ADDR_W)
   ) dut (
     .clk         (clk),
@@ -64,6 +67,7 @@ module tb_mac;
     .pass_mu     (pass_mu),
     .pass_half_p (pass_half_p),
     .pass_p_inv  (pass_p_inv),
+    .pass_skip_c (pass_skip_c),
     .pass_done   (pass_done),
     .abort       (abort),
     .idle        (idle),
@@ -166,7 +170,9 @@ module tb_mac;
         info.writes[(slots>>28)&15] = 1'b1;
       end
       default: begin
-        for (int i = 0; i < 3; i++) info.reads[(slots>>(4*i))&15] = 1'b1;
+        // without c' the third slot must not be read
+        for (int i = 0; i < (((flags >> 20) & 1) ? 2 : 3); i++)
+          info.reads[(slots>>(4*i))&15] = 1'b1;
         info.writes[(slots>>12)&15] = 1'b1;
       end
     endcase
@@ -376,6 +382,7 @@ module tb_mac;
     pass_mu <= field(line, 3);
     pass_half_p <= field(line, 4);
     pass_p_inv <= field(line, 5);
+    pass_skip_c <= 1'((flags >> 20) & 1);
     pass_logn <= 5'(field(line, 7));
     pass_valid <= 1'b1;
     @(posedge clk);
@@ -461,6 +468,7 @@ module tb_mac;
     pass_mu = '0;
     pass_half_p = '0;
     pass_p_inv = '0;
+    pass_skip_c = 1'b0;
     ready_rate = 100;
     stall_rate = 0;
     for (int q = 0; q < 4; q++) stall_left[q] = 0;
@@ -578,8 +586,8 @@ module tb_mac;
 
     clock(10);
     if (outstanding.size() != 0) fail("passes left without done");
-    $display("seed %0d BUTTERFLIES %0d LOGN_MAX %0d chains %0d", seed, BUTTERFLIES, LOGN_MAX,
-             chains);
+    $display("seed %0d BUTTERFLIES %0d LOGN_MAX %0d ROTATION %0d chains %0d", seed, BUTTERFLIES,
+             LOGN_MAX, ROTATION, chains);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
