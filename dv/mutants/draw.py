@@ -544,7 +544,8 @@ def add(rows):
 
     table = read_table()
     # a row that did not build has left the count like one whose line is gone
-    live = [row for row in table if locate_in(ROOT, row) is not None and row["result"] != "build error"]
+    live = [row for row in table if locate_in(ROOT, row) is not None and row["result"] != "build error"
+            and row["unit"] not in COMPANION_UNITS]
     # A line that any row has drawn is never drawn again, nor a line with the
     # same text in that file, which the runner could not tell apart.
     drawn = {(row["file"], squeeze(row["old"])) for row in table}
