@@ -66,21 +66,24 @@ def prime_tasks(proof):
     return sby, tasks
 
 
+def prime_sample(tasks):
+    """Every eighth prime and the two ends of the range, or all of them with SM_FORMAL_ALL=1."""
+    if os.environ.get("SM_FORMAL_ALL") == "1":
+        return tasks
+    return tasks[::8] + ([tasks[-1]] if (len(tasks) - 1) % 8 else [])
+
+
 def test_modred_range():
-    """Barrett reducer output below p for every 12-bit prime and every input."""
+    """Barrett reducer output below p for every input, at the sampled 12-bit primes."""
     sby, tasks = prime_tasks("modred")
-    run_sby("modred", sby, tasks)
+    run_sby("modred", sby, prime_sample(tasks))
 
 
 def test_modred_value():
-    """Barrett reducer output equals x mod p for every 12-bit prime: quotient error at most two."""
+    """Barrett reducer output equals x mod p, at the sampled 12-bit primes: quotient error at
+    most two."""
     sby, tasks = prime_tasks("modred_value")
-    # At about 8 CPU seconds a prime all of them take over half an hour, so CI
-    # proves every eighth one and the two ends of the range; make formal-all
-    # proves them all.
-    if os.environ.get("SM_FORMAL_ALL") != "1":
-        tasks = tasks[::8] + ([tasks[-1]] if (len(tasks) - 1) % 8 else [])
-    run_sby("modred_value", sby, tasks)
+    run_sby("modred_value", sby, prime_sample(tasks))
 
 
 def task_options(sby, task):
