@@ -67,6 +67,14 @@ PROOFS = {
     },
 }
 
+# Survivors shown equivalent by a SymbiYosys proof of make formal. The runner
+# runs the proof itself on the copy it mutated, so the proof sees exactly the
+# row's fault: the sby file and task, and the module the fault is in, which the
+# proof reads again under the name <module>_mutant.
+FORMAL_PROOFS = {
+    "m32": {"sby": "dv/formal/bconv_equiv/bconv_equiv.sby", "task": "m32", "module": "sm_bconv_ctl"},
+}
+
 table_lock = threading.Lock()
 
 
@@ -375,6 +383,30 @@ def eqy_config(proof, gold, gate):
     return text
 
 
+def run_proof(command, folder, log, limit):
+    """Run a proof tool in folder with its output in log and its CPU time recorded.
+
+    Returns the exit status, or None when the wall-clock limit stopped it.
+    """
+    start = time.monotonic()
+    with log.open("w") as out:
+        proc = subprocess.Popen(command, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            status, usage = wait_with_usage(proc, limit)
+        except subprocess.TimeoutExpired:
+            for pid in descendants(proc.pid):
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            os.killpg(proc.pid, signal.SIGKILL)
+            _, usage = wait_with_usage(proc, None)
+            status = None
+    note_cpu(log, usage.ru_utime + usage.ru_stime, time.monotonic() - start)
+    return status
+
+
 def prove(row, workdir, limit):
     """Run the eqy proof of a survivor between the snapshot and its copy."""
     proof = PROOFS[row["id"]]
@@ -383,13 +415,54 @@ def prove(row, workdir, limit):
     config = folder / f"{row['id']}.eqy"
     config.write_text(eqy_config(proof, SNAPSHOT / "rtl", workdir / "rtl"))
     log = folder / "eqy.log"
-    with log.open("w") as out:
-        try:
-            status = subprocess.run(["eqy", "-f", "-j", "2", config.name], cwd=folder, stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=limit).returncode
-        except subprocess.TimeoutExpired:
-            return False
-    return status == 0 and "DONE (PASS" in log.read_text()
+    status = run_proof(["eqy", "-f", "-j", "2", config.name], folder, log, limit)
+    return status == 0 and "DONE (PASS" in log.read_text(), "eqy"
+
+
+def prove_formal(row, workdir, where, limit):
+    """Run the row's sby proof with the snapshot as gold and the row's mutated file as gate.
+
+    The mutated file must differ from the snapshot only in the located lines,
+    which hold the row's new text, so that no other fault is proved in its place.
+    """
+    proof = FORMAL_PROOFS[row["id"]]
+    gold = (SNAPSHOT / row["file"]).read_text().split("\n")
+    gate = (workdir / row["file"]).read_text().split("\n")
+    first, count, _ = where
+    if gate[:first] + gate[first + 1:] != gold[:first] + gold[first + count:] \
+            or squeeze(gate[first]) != squeeze(row["new"]):
+        return False, "the mutated copy is not the row's fault alone"
+
+    # The sby file names the sources three folders up, from its own folder and
+    # from the work folder, so the work folder sits three levels below the
+    # snapshot, and both resolve to the unmutated tree.
+    folder = SNAPSHOT / "build" / row["id"] / "formal"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    module = proof["module"]
+    text, renamed = re.subn(rf"^module {module}\b", f"module {module}_mutant", "\n".join(gate),
+                            count=1, flags=re.M)
+    if renamed != 1:
+        return False, f"no module {module} in {row['file']}"
+    mutant = folder / f"{module}_mutant.v"
+    mutant.write_text(text)
+    sby = SNAPSHOT / proof["sby"]
+    name = sby.stem
+    log = workdir / "formal" / "sby.log"
+    log.parent.mkdir(exist_ok=True)
+    status = run_proof(["sby", "-f", "-j", "1", "--prefix", str(folder / name), str(sby), proof["task"]],
+                       folder, log, limit)
+
+    # the copies that sby read must be the unmutated module and this mutant
+    sources = folder / f"{name}_{proof['task']}" / "src"
+    read_gold = sources / Path(row["file"]).name
+    read_gate = sources / mutant.name
+    if not (read_gold.is_file() and read_gold.read_text() == "\n".join(gold)
+            and read_gate.is_file() and read_gate.read_text() == text):
+        return False, f"{name} did not read the unmutated module and this mutant, see {log}"
+    passed = status == 0 and "DONE (PASS" in log.read_text()
+    return passed, f"{name} task {proof['task']}"
 
 
 def apply(row, workdir):
@@ -420,14 +493,19 @@ def run_row(row, limit, cache):
     apply(row, workdir)
     status, output, seconds = run_test(workdir, test, limit, workdir / "test.log")
     result, detail = classify(workdir, status, output, row["file"])
-    if result == "survived" and row["id"] in PROOFS:
+    if result == "survived" and (row["id"] in PROOFS or row["id"] in FORMAL_PROOFS):
         start = time.monotonic()
-        proved = prove(row, workdir, limit)
+        if row["id"] in PROOFS:
+            proved, tool = prove(row, workdir, limit)
+            claim = f"eqy proves {PROOFS[row['id']]['top']} unchanged"
+        else:
+            proved, tool = prove_formal(row, workdir, where, limit)
+            claim = f"{tool} proves {FORMAL_PROOFS[row['id']]['module']} unchanged"
         seconds += time.monotonic() - start
         if proved:
-            result, detail = "equivalent", f"eqy proves {PROOFS[row['id']]['top']} unchanged"
+            result, detail = "equivalent", claim
         else:
-            detail += ", eqy proof did not pass"
+            detail += f", proof did not pass ({tool})"
     return result, where, detail, seconds
 
 
