@@ -37,43 +37,48 @@ endif
 vl_g    = $(foreach g,$(G_$(1)),-G$(g))
 slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
-.PHONY: all lint lint-format format elab test test-unit test-top coverage formal formal-all e2e util synth pnr gls mutants clean ci
+.PHONY: all lint lint-format format elab test regress test-unit test-top coverage formal formal-all e2e util synth pnr gls mutants clean ci
 
 all: lint elab test
 
-# CI simulates the suite once, with coverage, and reports coverage from that
-# run. The targets run side by side, each with its output in build/ci, so that
-# the proofs and the mutants use the cores that the suite leaves idle instead
-# of following it. The proofs start at once, because their longest task runs
-# for about 20 minutes alone, and the mutants follow them. The suite runs at a
-# lower priority than the proofs to keep each sby call within the one-hour
-# limit of dv/formal/test_formal.py, and the mutants run each test in a session
-# of its own, which the kernel's autogroup scheduling shares out like another
-# user. Every target runs to its end, and CI fails when any of them fails or
-# leaves no result.
-CI_LOGS        := $(BUILD)/ci
-CI_TARGETS     := lint elab test coverage formal mutants
-CI_FORMAL_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
-CI_MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
-CI_TEST_NICE   ?= 5
+# CI runs its targets in two lanes, lint, elab, the test subset and the
+# coverage report in one, the proofs and then the mutants in the other. With
+# fewer than four jobs there is one lane, and every target takes all JOBS in
+# turn. Two lanes side by side on two cores would leave one core idle once the
+# shorter lane ends, and more jobs than cores would stretch each mutant test
+# and sby call towards its wall-clock limit. With four jobs or more each lane
+# takes half of them, so that the proofs and the mutants fill the cores that
+# the long tail of the test subset leaves idle. Every target writes its output
+# to build/ci, runs to its end, and CI fails when any of them fails or leaves
+# no result.
+CI_LOGS       := $(BUILD)/ci
+CI_TARGETS    := lint elab test coverage formal mutants
+CI_LANE_JOBS  := $(shell echo $$(( $(JOBS) >= 4 ? $(JOBS) / 2 : $(JOBS) )))
+CI_TEST_JOBS  := $(shell echo $$(( $(JOBS) >= 4 ? $(JOBS) - $(JOBS) / 2 : $(JOBS) )))
+CI_LINT_JOBS  := $(shell echo $$(( $(CI_TEST_JOBS) > 1 ? $(CI_TEST_JOBS) - 1 : 1 )))
 
 ci_step = start=$$(date +%s); echo "ci: $(1) started"; \
-  $(3) $(MAKE) --no-print-directory $(2) > $(CI_LOGS)/$(1).log 2>&1; status=$$?; \
+  $(MAKE) --no-print-directory $(2) > $(CI_LOGS)/$(1).log 2>&1; status=$$?; \
   minutes=$$(awk "BEGIN {printf \"%.1f\", ($$(date +%s) - $$start) / 60}"); \
   echo "$$status $$minutes" > $(CI_LOGS)/$(1).status; \
   if [ $$status -eq 0 ]; then echo "ci: $(1) passed in $$minutes min"; \
   else echo "ci: $(1) FAILED (status $$status) in $$minutes min"; fi
 
+ci_checks = ( $(call ci_step,lint,-j$(CI_LINT_JOBS) lint) ) & \
+  ( $(call ci_step,elab,elab) ) & wait; \
+  $(call ci_step,test,test COVERAGE=1 JOBS=$(CI_TEST_JOBS)); \
+  $(call ci_step,coverage,coverage)
+ci_proofs = $(call ci_step,formal,formal JOBS=$(CI_LANE_JOBS)); \
+  $(call ci_step,mutants,mutants JOBS=$(CI_LANE_JOBS))
+
 ci:
 	@rm -rf $(CI_LOGS) && mkdir -p $(CI_LOGS)
 	@start=$$(date +%s); \
-	  ( $(call ci_step,lint,lint) ) & \
-	  ( $(call ci_step,elab,elab) ) & \
-	  ( $(call ci_step,test,test COVERAGE=1,nice -n $(CI_TEST_NICE)); \
-	    $(call ci_step,coverage,coverage) ) & \
-	  ( $(call ci_step,formal,formal JOBS=$(CI_FORMAL_JOBS)); \
-	    $(call ci_step,mutants,mutants JOBS=$(CI_MUTANT_JOBS)) ) & \
-	  wait; \
+	  if [ $(JOBS) -ge 4 ]; then \
+	    ( $(ci_checks) ) & ( $(ci_proofs) ) & wait; \
+	  else \
+	    $(ci_checks); $(ci_proofs); \
+	  fi; \
 	  echo "$$(( $$(date +%s) - start ))" > $(CI_LOGS)/wall.txt
 	@failed=; \
 	  for target in $(CI_TARGETS); do \
@@ -116,17 +121,25 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
+# make test runs the items without the regress mark, which is what CI runs.
+# make regress runs every item, the long model cases and the other builds too.
+TEST_SELECT ?= -m "not regress"
+PYTEST_RUN   = $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --maxschedchunk 1 $(TEST_SELECT) dv/tests
+
 ifeq ($(COVERAGE),1)
 test:
 	@mkdir -p $(COV_BUILD)
 	@rm -f $(COV_BUILD)/suite.stamp
 	@find $(COV_BUILD) -name '*.cov.dat' -delete
-	$(COV_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --maxschedchunk 1 dv/tests; \
+	$(COV_ENV) $(PYTEST_RUN); \
 	  status=$$?; $(COV_REPORT) --stamp $$status; exit $$status
 else
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --maxschedchunk 1 dv/tests
+	$(PYTEST_RUN)
 endif
+
+regress:
+	@$(MAKE) --no-print-directory test TEST_SELECT=
 
 # reuses the data of a make test COVERAGE=1 run of the same sources, else runs it
 coverage:
@@ -142,7 +155,7 @@ test-top:
 formal:
 	JOBS=$(JOBS) $(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
 
-# as formal, with the reducer value proved at every prime instead of a sample
+# as formal, with the reducer range and value proved at every prime instead of a sample
 formal-all:
 	SM_FORMAL_ALL=1 JOBS=$(JOBS) $(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
 

@@ -44,6 +44,11 @@ VERILATOR += shlex.split(os.environ.get("SM_VERILATOR_FLAGS", ""))
 UNIT_ORDER = ["ntt", "mac", "bconv", "spad", "seq", "cmd", "dma"]
 
 
+def regress_unless(kept):
+    """The marks of an item that CI runs only when kept, and make regress always."""
+    return [] if kept else [pytest.mark.regress]
+
+
 def pytest_addoption(parser):
     group = parser.getgroup("tb", "top-level bench")
     group.addoption("--tb-seed", type=int, default=1, help="seed of the bench and the cases")
@@ -53,6 +58,7 @@ def pytest_addoption(parser):
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "slow: long simulation (N = 2^14 or eight q primes)")
+    config.addinivalue_line("markers", "regress: run by make regress only, not by CI")
     # the CPU record starts afresh with each run, in the process that runs the workers
     if not hasattr(config, "workerinput"):
         for path in (BUILD / "cpu").glob("*.jsonl"):

@@ -8,12 +8,27 @@ import re
 import pytest
 
 import accept_cases
-from conftest import BUILD, BUILDS, ROOT, _digest, case_spec, run_logged
+from conftest import BUILD, BUILDS, ROOT, _digest, case_spec, regress_unless, run_logged
 from test_top import check_output, seed_args
 
 OP_MUL = 1
 OP_MUL_RELIN = 2
 
+# Runs that CI keeps, by test id, mostly on the small build. Every other run of
+# this file is marked regress.
+CI_RUNS = {
+    "small-s301", "small-s302", "default-s111",
+    "enable_clear-mulrelin_l1-default", "set_write_while_halted-mulrelin_l1-default",
+    "fatal_after_command-mulrelin_l1-default", "enable_clear-mulrelin_l1-small",
+    "reset_mid_traffic-mulrelin_l1-small",
+    "slverr_output_write-small-s321", "slverr_key_fetch-small-s322",
+    "reset_halted", "axil_write_read", "w1c_same_cycle", "rw_error", "stop_same_cycle", "ring4096",
+    "fatal_rules", "key_middle_small", "reset_running_small", "memory_order_small",
+}
+
+
+def ci_param(*values, ident):
+    return pytest.param(*values, id=ident, marks=regress_unless(ident in CI_RUNS))
 
 
 def memory_profile(seed):
@@ -105,8 +120,9 @@ def host_noise(seed):
 
 
 def random_param(build, seed, shape):
+    ident = f"{build}-s{seed}"
     marks = [pytest.mark.slow] if 14 in shape["logn"] else []
-    return pytest.param(build, seed, shape, id=f"{build}-s{seed}", marks=marks)
+    return pytest.param(build, seed, shape, id=ident, marks=marks + regress_unless(ident in CI_RUNS))
 
 
 @pytest.mark.parametrize("build,seed,shape", [random_param(*run) for run in RANDOM_RUNS])
@@ -132,8 +148,8 @@ DIRECTED_RUNS = [
 ]
 
 
-@pytest.mark.parametrize("test,name,build,extra", DIRECTED_RUNS,
-                         ids=[f"{t}-{n}-{b}" for t, n, b, _ in DIRECTED_RUNS])
+@pytest.mark.parametrize("test,name,build,extra",
+                         [ci_param(*run, ident="{}-{}-{}".format(*run)) for run in DIRECTED_RUNS])
 def test_directed(test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
     run_on_case(test, name, build, extra, f"{test}_{name}", bench, make_case, tb_seed,
                 sim_timeout)
@@ -154,8 +170,8 @@ ERROR_RUNS = [
 ]
 
 
-@pytest.mark.parametrize("build,seed,shape,test", ERROR_RUNS,
-                         ids=[f"{test}-{build}-s{seed}" for build, seed, _, test in ERROR_RUNS])
+@pytest.mark.parametrize("build,seed,shape,test",
+                         [ci_param(*run, ident=f"{run[3]}-{run[0]}-s{run[1]}") for run in ERROR_RUNS])
 def test_random_error(build, seed, shape, test, bench, sim_timeout):
     """The first command fails on a burst drawn from the seed, then runs again bit-exact."""
     binary = bench(build)
@@ -182,8 +198,8 @@ INTERFACE_RUNS = [
 ]
 
 
-@pytest.mark.parametrize("ident,test,name,build,extra", INTERFACE_RUNS,
-                         ids=[run[0] for run in INTERFACE_RUNS])
+@pytest.mark.parametrize("ident,test,name,build,extra",
+                         [ci_param(*run, ident=run[0]) for run in INTERFACE_RUNS])
 def test_interface_rule(ident, test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
     """Resets while stopped, accesses that meet in one cycle, and a wrapped 4,096-entry ring."""
     run_on_case(test, name, build, extra, ident, bench, make_case, tb_seed, sim_timeout)
@@ -198,7 +214,7 @@ RULE_RUNS = [
     ("fatal_rules", "small", 331, ERROR_SHAPE, "fatal_rules", []),
 ]
 @pytest.mark.parametrize("ident,build,seed,shape,test,extra",
-                         [pytest.param(*run, id=run[0]) for run in RULE_RUNS])
+                         [ci_param(*run, ident=run[0]) for run in RULE_RUNS])
 def test_random_rule(ident, build, seed, shape, test, extra, bench, sim_timeout):
     """RESUME and FATAL_CLEAR outside their states and the clearing of the error registers."""
     binary = bench(build)
@@ -223,7 +239,7 @@ KEY_LINE = re.compile(r"error on read burst (\d+) of the key window .*, (\d+) in
 
 
 @pytest.mark.parametrize("ident,build,seed,shape,percent",
-                         [pytest.param(*run, id=run[0]) for run in KEY_MIDDLE_RUNS])
+                         [ci_param(*run, ident=run[0]) for run in KEY_MIDDLE_RUNS])
 def test_key_fetch_middle(ident, build, seed, shape, percent, bench, sim_timeout):
     """The failing key read comes between a quarter and three quarters of the key's bursts."""
     binary = bench(build)
@@ -253,8 +269,8 @@ TRAFFIC_RUNS = [
 ]
 
 
-@pytest.mark.parametrize("ident,test,name,build,extra", TRAFFIC_RUNS,
-                         ids=[run[0] for run in TRAFFIC_RUNS])
+@pytest.mark.parametrize("ident,test,name,build,extra",
+                         [ci_param(*run, ident=run[0]) for run in TRAFFIC_RUNS])
 def test_in_traffic(ident, test, name, build, extra, bench, make_case, tb_seed, sim_timeout):
     """Resets in mid-command with an access in the first cycle after, and memory order."""
     run_on_case(test, name, build, extra, ident, bench, make_case, tb_seed, sim_timeout)

@@ -5,7 +5,7 @@ import os
 
 import pytest
 
-from conftest import BUILD, BUILDS, case_config, case_spec
+from conftest import BUILD, BUILDS, case_config, case_spec, regress_unless
 from test_top import seed_args, simulate
 
 # model case, build; each case has one parameter set, mulrelin_l1 on the highest
@@ -68,7 +68,10 @@ def check_words(words, regions, n):
     return bad, written
 
 
-@pytest.mark.parametrize("name,build", RUNS, ids=[f"{n}-{b}" for n, b in RUNS])
+# CI keeps the runs on mulrelin_l1, whose primes are the highest
+@pytest.mark.parametrize("name,build", [pytest.param(name, build, id=f"{name}-{build}",
+                                                     marks=regress_unless(name == "mulrelin_l1"))
+                                        for name, build in RUNS])
 def test_workspace_residues(name, build, bench, make_case, tb_seed, sim_timeout):
     """Every word of every workspace limb lies in [0, p) once the case has run."""
     limits = BUILDS[build]

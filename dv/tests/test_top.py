@@ -2,7 +2,7 @@
 
 import pytest
 
-from conftest import BUILD, BUILDS, CASE_SPECS, ROOT, case_config, case_spec, run_logged
+from conftest import BUILD, BUILDS, CASE_SPECS, ROOT, case_config, case_spec, regress_unless, run_logged
 
 FAIL_MARKS = ("TB FAIL", "Assertion failed", "%Error", "%Fatal")
 
@@ -49,11 +49,16 @@ def decrypt(case_dir, log):
     assert code == 0, f"decryption check failed, see {log}"
 
 
+# CI simulates the default build and the small one, which also has the 128-bit
+# port. The other builds run in make regress.
+CI_BUILDS = ("default", "small")
+
+
 # Every model is built by an item of its own, and these items run first, so
 # that the workers build different models side by side instead of waiting on
 # one another's build.
-@pytest.mark.parametrize("build", ["default", "narrow", "small", "mid", "lmax3", "lmax5", "lmax6",
-                                   "lmax7", "b4", "b8"])
+@pytest.mark.parametrize("build", [pytest.param(build, marks=regress_unless(build in CI_BUILDS))
+                                   for build in BUILDS])
 def test_build(build, bench):
     assert bench(build).is_file()
 
@@ -71,9 +76,15 @@ CASE_RUNS += [(name, build) for build in ("narrow", "mid", "small") for name in 
               if fits(name, build) and not is_slow(name)]
 CASE_RUNS += [("mulrelin_l1", build) for build in ("lmax3", "lmax5", "lmax6", "lmax7")]
 
+# CI keeps l = dnum = 1 on both of its builds, and the cases of the requirement
+# corners (extreme primes, fractions next to one half, set changes)
+CI_CASE_RUNS = {("mulrelin_l1", "default"), ("mulrelin_l1", "small"), ("prime_high", "default"),
+                ("prime_low", "default"), ("scale_edge", "default"), ("two_sets", "default")}
+
 
 def case_param(name, build):
     marks = [pytest.mark.slow] if is_slow(name) else []
+    marks += regress_unless((name, build) in CI_CASE_RUNS)
     return pytest.param(name, build, id=f"{name}-{build}", marks=marks)
 
 
@@ -96,7 +107,8 @@ STRESS = {
 
 
 @pytest.mark.parametrize("variant", sorted(STRESS))
-@pytest.mark.parametrize("name", ["mulrelin_l1", "mulrelin_l4_d3"])
+@pytest.mark.parametrize("name", ["mulrelin_l1",
+                                  pytest.param("mulrelin_l4_d3", marks=pytest.mark.regress)])
 def test_case_stress(name, variant, bench, make_case, tb_seed, sim_timeout):
     binary = bench("default")
     case_dir = make_case(name, tb_seed)
@@ -105,7 +117,7 @@ def test_case_stress(name, variant, bench, make_case, tb_seed, sim_timeout):
              sim_timeout)
 
 
-@pytest.mark.parametrize("name", ["mulrelin_l1", "two_sets"])
+@pytest.mark.parametrize("name", ["mulrelin_l1", pytest.param("two_sets", marks=pytest.mark.regress)])
 def test_workspace_slow_stores(name, bench, make_case, tb_seed, sim_timeout):
     """Workspace write responses held back by thousands of cycles."""
     binary = bench("default")
@@ -124,7 +136,8 @@ PLAIN_TESTS = ["axil_first_cycle_after_reset", "bad_param", "err_desc_fetch", "e
                "ring_wrap64", "cpl_ring_page_end"]
 
 
-@pytest.mark.parametrize("build", ["default", "small", "narrow"])
+@pytest.mark.parametrize("build", ["default", "small",
+                                   pytest.param("narrow", marks=pytest.mark.regress)])
 @pytest.mark.parametrize("test", PLAIN_TESTS)
 def test_directed_plain(test, build, bench, tb_seed, sim_timeout):
     binary = bench(build)
@@ -168,8 +181,17 @@ NARROW_CASE_TESTS += [("chained_commands", "two_sets", []), ("chained_commands",
 CASE_TESTS += [("in_place", "mul_l8", ["+in_place=a"])]
 
 
+# CI keeps every scenario on mulrelin_l1 at the default build, on
+# mulrelin_l4_d3 the error on a late beat of a burst and the output over b, and
+# the chained commands of two_sets, which read earlier results from memory
+CI_CASE_TESTS = {("slverr_input_fetch", "mulrelin_l4_d3"), ("in_place", "mulrelin_l4_d3"),
+                 ("chained_commands", "two_sets")}
+
+
 def case_test_param(test, name, extra, build="default"):
     marks = [pytest.mark.slow] if is_slow(name) else []
+    kept = name == "mulrelin_l1" or (test, name) in CI_CASE_TESTS
+    marks += regress_unless(build == "default" and kept)
     suffix = "" if build == "default" else f"-{build}"
     return pytest.param(test, name, extra, build, id=f"{test}-{name}{suffix}", marks=marks)
 
@@ -201,8 +223,13 @@ COLUMN_ERRORS = [
 ]
 
 
-@pytest.mark.parametrize("index", range(len(COLUMN_ERRORS)),
-                         ids=[f"{r}{p}.{l}-b{b}-{m}" for r, p, l, b, m in COLUMN_ERRORS])
+# CI keeps one error for each kind of column pass
+CI_COLUMN_ERRORS = (0, 2, 3, 7)
+
+
+@pytest.mark.parametrize("index", [pytest.param(index, id="{}{}.{}-b{}-{}".format(*entry),
+                                                marks=regress_unless(index in CI_COLUMN_ERRORS))
+                                   for index, entry in enumerate(COLUMN_ERRORS)])
 def test_slverr_column(index, bench, make_case, tb_seed, sim_timeout):
     region, poly, limb, burst, memory = COLUMN_ERRORS[index]
     binary = bench("default")
