@@ -41,16 +41,15 @@ slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
 all: lint elab test
 
-# CI runs its targets in two lanes, lint, elab, the test subset and the
-# coverage report in one, the proofs and then the mutants in the other. With
-# fewer than four jobs there is one lane, and every target takes all JOBS in
-# turn. Two lanes side by side on two cores would leave one core idle once the
-# shorter lane ends, and more jobs than cores would stretch each mutant test
-# and sby call towards its wall-clock limit. With four jobs or more each lane
-# takes half of them, so that the proofs and the mutants fill the cores that
-# the long tail of the test subset leaves idle. Every target writes its output
-# to build/ci, runs to its end, and CI fails when any of them fails or leaves
-# no result.
+# CI runs lint, elab, the test subset and the coverage report in one lane, and
+# the proofs and then the mutants in another. Below four jobs the lanes run one
+# after the other and each target takes every job, because two lanes on two
+# cores leave a core idle once the shorter one ends, and more jobs than cores
+# stretch each mutant test and sby call towards its wall-clock limit. From four
+# jobs the lanes run side by side with half the jobs each, so that the proofs
+# and the mutants fill the cores that the tail of the test subset leaves idle.
+# Every target writes its log to build/ci and runs to its end, and CI fails
+# when any of them fails or leaves no result.
 CI_LOGS       := $(BUILD)/ci
 CI_TARGETS    := lint elab test coverage formal mutants
 CI_LANE_JOBS  := $(shell echo $$(( $(JOBS) >= 4 ? $(JOBS) / 2 : $(JOBS) )))
