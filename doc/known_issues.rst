@@ -97,9 +97,9 @@ Verification
   and writes in one cycle are first proven in the ``b4_n8`` task, and several
   lanes per cycle in ``b8_n7`` and ``b16_n8``. Ownership and pass order are
   checked in simulation only.
-- ``make formal`` (and CI) proves the reducer value (``modred_value``) at 33
-  of the 255 12-bit primes, every eighth and the two ends, because all of them
-  take over half an hour of CPU time. Only ``make formal-all`` proves them all.
+- ``make formal`` (and CI) proves the reducer range (``modred``) and value
+  (``modred_value``) at 33 of the 255 12-bit primes, every eighth and the two
+  ends, to keep CI short. Only ``make formal-all`` proves them at every prime.
   In simulation ``a_value`` checks every reducer of the sm_ntt, sm_mac and
   sm_bconv unit benches, but at the top level only one reducer per multiplier
   group, because checking all of them there made the simulation 12 % slower.
@@ -115,10 +115,6 @@ Verification
   operands of the Karatsuba product are not covered by that proof. They are
   checked at every build in simulation only, by ``a_sum_bound`` and
   ``a_fold_unused``.
-- Mutant ``m32`` (sm_bconv_ctl) survives its bench. The ``bconv_equiv``
-  proof of ``make formal`` (task ``m32``) shows that it is equivalent, but
-  ``make mutants`` still counts it as a waived survivor, because the runner
-  takes equivalence only from its own eqy proofs.
 - The bench's AXI4-Lite master presents a write and a read together, so the
   top-level test ``axil_write_read`` only meets the case in which the read
   returns the old value. The other orders of a read against a write are

@@ -7,7 +7,7 @@ model and the top-level testbench were written from ``interface.rst`` without
 reading the RTL. Results and open items are kept in the README and in
 ``known_issues.rst``.
 
-Each simulation of ``make test`` starts from random state. The top-level tests
+Each simulation starts from random state. The top-level tests
 and the unit run scripts pass ``+verilator+rand+reset+2`` with the seed of the
 run (``+verilator+seed+N``). A variable of the design that no reset sets then
 starts at a value drawn from the seed, while the state of the bench is declared
@@ -36,6 +36,134 @@ b8        8               14           8         256
 The lmax builds run ``mulrelin_l1`` and the acceptance cases at l = ``L_MAX``,
 and b4 and b8 run acceptance cases at N = 2^13 and 2^14.
 
+CI and make regress
+-------------------
+
+CI runs ``make test``, which is the suite without the items that carry the
+pytest mark ``regress``, and ``make regress`` runs every item. CI simulates two
+models of tb_top, default and small. The small build has four butterflies,
+``LOGN_MAX`` = 12, ``L_MAX`` = 2 and the 128-bit port, so it is the cheapest
+model to build and run and the one that shows the narrow port. The other eight
+builds, and every item on them, run in ``make regress`` only, although
+``make lint`` still checks every shipped build in CI.
+
+We chose the CI items so that every unit bench, every corner case of the
+requirements and every top-level feature runs at least once, on the smallest
+build and case that shows it. Most scenarios run on ``mulrelin_l1`` (one
+MUL_RELIN with l = dnum = 1), which simulates in a few CPU seconds. A scenario
+that needs several digits or primes runs on ``mulrelin_l4_d3`` or on a random
+case of the small build. The unit benches run in full, with every build and
+seed of their ``run.sh``.
+
+.. list-table:: Corner cases of the requirements in CI
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Corner
+     - CI item
+     - Reason
+   * - Primes just below 2^31
+     - ``test_case[prime_high-default]``
+     - The largest allowed prime is in its q base (``test_prime_corners``).
+       The case has l = 8, which of the two CI builds only default takes
+   * - The smallest allowed prime
+     - ``test_case[prime_low-default]``
+     - As above, with the smallest prime
+   * - t x / q within 2^-50 of one half
+     - ``test_case[scale_edge-default]``
+     - The crafted inputs fall on both sides of one half, and as near as a
+       fraction can come (1/(2q), because q is odd), checked by
+       ``test_scale_edge_band``
+   * - l = 1 and dnum = 1
+     - ``test_case[mulrelin_l1-default]``, ``[mulrelin_l1-small]``
+     - The smallest command, decrypted on both builds
+   * - dnum = 1 and dnum = l at l > 1
+     - ``test_random_case[small-s301]``
+     - Two sets with l = 2, one with dnum = 1 and one with dnum = 2, on the
+       small build. ``two_sets`` also has l = dnum = 2 at N = 2^13, and the
+       prime cases split l = 8 into three uneven digits
+   * - Set change between back-to-back commands
+     - ``test_case[two_sets-default]``,
+       ``test_directed_case[chained_commands-two_sets]``
+     - N, l and dnum change between commands of one doorbell
+       (``test_set_changes``). The chained run also reads earlier results
+       from memory
+   * - SLVERR in the middle of a key fetch
+     - ``test_key_fetch_middle[key_middle_small]``
+     - The failing read comes between a quarter and three quarters of the
+       key bursts. The small build at l = 2 is the cheapest case with a key
+       of several limbs
+
+.. list-table:: Top-level features in CI and in make regress only
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Feature
+     - CI items
+     - Only in ``make regress``
+   * - MUL_RELIN and MUL end to end, decrypted
+     - ``mulrelin_l1`` on default and small, ``two_sets`` (three
+       MUL_RELIN and a MUL), ``prime_low``, ``prime_high`` and
+       ``scale_edge``, which also run MUL
+     - The other model cases (``mul_l8``, the ``mulrelin_l8`` and
+       ``mulrelin_l4`` cases, ``t_max``), ``util_n14``, ``e2e_seed01`` and
+       ``e2e_seed02``, the chained commands of ``e2e_seed01`` and the lmax
+       builds
+   * - 128-bit port
+     - Every small-build item: ``mulrelin_l1``, the scenarios without case
+       data, random cases, error runs, resets and memory order
+     - The narrow build, which repeats the directed scenarios at 16
+       butterflies
+   * - Rings and ring control
+     - ``ring_wrap``, ``cpl_ring_full``, ``table_write_while_active``,
+       ``ring4096``, ``set_write_while_halted``, ``stop_same_cycle``,
+       ``w1c_same_cycle`` and ``axil_write_read`` on default,
+       ``ring_wrap64``, ``cpl_ring_page_end`` and ``enable_clear`` on
+       default and small
+     - The narrow copies
+   * - Error paths
+     - SLVERR on each region of ``mulrelin_l1``, on beat 9 of the input
+       bursts of ``mulrelin_l4_d3``, and in the last output burst
+       (``test_cover.py``). ``err_desc_fetch`` and ``err_record_fatal``
+       with SLVERR on default and small and DECERR on default. One
+       ``slverr_column`` run per column pass kind (``TEN2.1``, ``Z2.3``,
+       ``CP2.0`` and ``ACCP0.0``). ``rw_error``, ``fatal_after_command``,
+       ``fatal_rules``, ``bad_param`` on default and small, and the random
+       errors of the small build
+     - The other five column errors, the ``mulrelin_l4_d3`` key error, the
+       random errors and error rules on default and mid, ``rw_error_mid``,
+       and ``key_middle`` at 40, 55 and 70 %
+   * - Resets
+     - ``reset_mid_traffic`` on default and small, ``reset_running_small``,
+       ``reset_halted`` and ``axil_first_cycle_after_reset`` on default and
+       small
+     - ``reset_fatal``, ``reset_running`` on default and mid, and the random
+       resets of the default and mid builds
+   * - Memory order and backpressure
+     - The three stress variants and the slow stores on ``mulrelin_l1``,
+       ``memory_order_small``, ``in_place`` over a (``mulrelin_l1``) and over
+       b (``mulrelin_l4_d3``), and the memory profiles of the random cases
+     - The stress variants on ``mulrelin_l4_d3``, the slow stores on
+       ``two_sets``, ``memory_order`` on default and mid, and ``in_place``
+       on ``mul_l8``
+   * - Random acceptance cases
+     - ``small-s301``, ``small-s302`` and ``default-s111``
+     - The other sixteen seeds, among them those at N = 2^14 and those of
+       the mid, narrow, b4, b8 and lmax builds
+   * - Workspace residues
+     - ``mulrelin_l1`` on default and small
+     - ``mulrelin_l4_d3`` on mid
+   * - Bench self-checks
+     - The BFM self-test at both widths and the eight checker violations
+     - None
+
+A new test runs in CI unless it is marked ``regress``, with
+``pytest.mark.regress`` on the test or on one parameter, or with
+``regress_unless`` of ``conftest.py`` in a parameter list. The tests of the
+rotation engine join either side in the same way. ``make coverage`` measures
+the CI subset, so an item that is the only one to hit a cover point, or whose
+removal takes lines or branches below 90 %, must stay in CI.
+
 Top level
 ---------
 
@@ -47,8 +175,8 @@ latency up to beyond 300 cycles, out of order across IDs and interleaved,
 deasserts ready at random, returns write responses out of order, injects SLVERR
 or DECERR by address, and checks 4 KiB crossings and write windows.
 
-Each model case runs on the default build, and the cases that fit and are not
-slow also run on the narrow, mid and small builds. The directed scenarios of
+In ``make regress`` each model case runs on the default build, and the cases
+that fit and are not slow also run on the narrow, mid and small builds. The directed scenarios of
 ``test_directed_case`` also run on the narrow build (test names ending in
 ``-narrow``), where a limb moves in twice the beats. The scenarios without case
 data run on the default, small and narrow builds. ``slverr_column``, the stress
@@ -442,11 +570,11 @@ merged with ``verilator_coverage``, file by file. The goal is 90 % of lines and
 that no test reaches gets a test, and it is excluded only when it cannot be
 reached. Every exclusion is listed, with its reason, in ``dv/cover/exclusions``.
 
-The suite is simulated once. ``make test COVERAGE=1`` builds every bench with
+CI simulates its subset once. ``make test COVERAGE=1`` builds every bench with
 ``--coverage-line --coverage-user`` into ``build/cov`` and keeps one data file
 per simulation, and ``make coverage`` merges and reports them. When the data are
 missing, come from other sources or from a failed run, ``make coverage`` runs
-the suite itself first. The target fails on a figure below its goal, a cover
+``make test COVERAGE=1`` itself first. The target fails on a figure below its goal, a cover
 point that is never hit, a listed cover point missing from the data, an unused
 exclusion, or a data line it cannot parse.
 
