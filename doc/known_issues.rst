@@ -66,27 +66,26 @@ Verification
   MUL with l = k = dnum = 1), because ``abc bmc3`` already spends about a
   minute on the 40th cycle and each further cycle costs about a third more.
   The rest of every program is checked in simulation by ``sm_seq_order_chk``.
-- ``make formal`` does not meet its aim of about 10 minutes on four cores.
-  The bounded read-before-write tasks were cut down (``dv/formal/README.rst``),
-  and in the last CI run it took 22 minutes 44 seconds with ``JOBS=4`` beside
-  the test suite on 8 cores. Alone with ``JOBS=3`` on a shared 8-core machine
-  at a load average of about 16 it took 29 minutes 37 seconds and 40 minutes
-  of CPU time, of which the reducer range proof over 255 primes took 8.5
-  minutes of wall time, the sampled reducer value proof 7.3, the
-  read-before-write proof 6.2, the NTT bank proof 4.5 and the MAC fold proof
-  2.6.
-- CI does not meet its aim of half an hour. Its last run of ``.ci/run`` on a
-  clean clone took 66.2 minutes on 8 cores that a three-core layout run and
-  other jobs also used, with the targets side by side (``make ci``). The 191
-  tests took 65 minutes 55 seconds, and ``formal`` (27.8 minutes) and then the
-  mutants (17.0 minutes) ran beside them. The suite used 267 CPU minutes
-  (``python3 dv/tests/cpu_report.py``), 35 of them for builds, now that the
-  models are compiled at -O1, against 239 and 69 in the run before with 173
-  tests. The tests added since, which cover a key error in the middle of a
-  key, resets across a running command, memory order and the residue range,
-  account for the rest. On two cores CI has not been run to the end. From the
-  CPU time of the suite, the proofs and the mutants it would need about three
-  hours there and miss the 120-minute limit.
+- ``make formal`` has not been timed on four free cores against its aim of
+  about 10 minutes. The bounded read-before-write tasks were cut down
+  (``dv/formal/README.rst``), and the reducer range proof now runs on the
+  sample of 33 primes. ``make formal JOBS=1`` then took 18.5 minutes of CPU
+  time (``build/formal/cpu.jsonl``), of which the read-before-write proof took
+  8.5, the NTT bank proof 4.2, the MAC fold proof 2.4, the reducer value proof
+  2.1, the reducer range proof 0.7 and the command ring proof 0.4. It ran for
+  52 minutes of wall time, on a shared 8-core machine at a load average of
+  about 18.
+- CI has not been shown to meet its aim of half an hour, and on two cores it
+  will miss it. CI runs the subset of the suite that ``make test`` selects, 88
+  of the 191 items, and leaves the rest to ``make regress``, which no CI run
+  includes. In a run of ``.ci/run`` on a clean clone pinned to two cores of a
+  shared 8-core machine (``taskset -c 0,1``), lint and elab side by side took
+  1.1 minutes, and ``make test COVERAGE=1`` took 35.1 minutes of wall time and
+  38.9 minutes of CPU time (``python3 dv/tests/cpu_report.py``). In runs in
+  the working tree on the same machine, ``make lint`` took 0.8 minutes of CPU
+  time, ``make elab`` 0.3, ``make formal JOBS=1`` 18.5 and
+  ``make mutants JOBS=1`` 29.8, so the content of CI comes to about 90 CPU
+  minutes, or at least 45 minutes on two cores.
 - The command-ring progress proof assumes that sm_dma and sm_seq answer every
   request. That sm_seq completes every command is shown in simulation only.
   The simulation checks the bound in the engine's own cycles, not the bound in
