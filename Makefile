@@ -56,9 +56,9 @@ CI_LANE_JOBS  := $(shell echo $$(( $(JOBS) >= 4 ? $(JOBS) / 2 : $(JOBS) )))
 CI_TEST_JOBS  := $(shell echo $$(( $(JOBS) >= 4 ? $(JOBS) - $(JOBS) / 2 : $(JOBS) )))
 CI_LINT_JOBS  := $(shell echo $$(( $(CI_TEST_JOBS) > 1 ? $(CI_TEST_JOBS) - 1 : 1 )))
 
-ci_step = start=$$(date +%s); echo "ci: $(1) started"; \
+ci_step = step_start=$$(date +%s); echo "ci: $(1) started"; \
   $(MAKE) --no-print-directory $(2) > $(CI_LOGS)/$(1).log 2>&1; status=$$?; \
-  minutes=$$(awk "BEGIN {printf \"%.1f\", ($$(date +%s) - $$start) / 60}"); \
+  minutes=$$(awk "BEGIN {printf \"%.1f\", ($$(date +%s) - $$step_start) / 60}"); \
   echo "$$status $$minutes" > $(CI_LOGS)/$(1).status; \
   if [ $$status -eq 0 ]; then echo "ci: $(1) passed in $$minutes min"; \
   else echo "ci: $(1) FAILED (status $$status) in $$minutes min"; fi
