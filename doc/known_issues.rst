@@ -80,8 +80,10 @@ Verification
   of the 191 items, and leaves the rest to ``make regress``, which no CI run
   includes. In a run of ``.ci/run`` on a clean clone pinned to two cores of a
   shared 8-core machine (``taskset -c 0,1``), lint and elab side by side took
-  1.1 minutes, and ``make test COVERAGE=1`` took 35.1 minutes of wall time and
-  38.9 minutes of CPU time (``python3 dv/tests/cpu_report.py``). In runs in
+  1.1 minutes, ``make test COVERAGE=1`` took 35.1 minutes of wall time and
+  38.9 minutes of CPU time (``python3 dv/tests/cpu_report.py``), ``formal``
+  24.1 minutes and ``mutants`` 18.1, and the whole run passed in 78.4 minutes.
+  The two cores were shared with other jobs during that run. In runs in
   the working tree on the same machine, ``make lint`` took 0.8 minutes of CPU
   time, ``make elab`` 0.3, ``make formal JOBS=1`` 18.5 and
   ``make mutants JOBS=1`` 29.8, so the content of CI comes to about 90 CPU
