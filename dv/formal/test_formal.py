@@ -141,10 +141,13 @@ def test_ntt_banks():
 
 def test_seq_order():
     """No pass issued before the earlier passes it depends on have completed: the scoreboard
-    and ready bits unbounded at a reduced size, the whole of sm_seq bounded."""
+    and ready bits unbounded at a reduced size, the whole of sm_seq bounded. make formal-all
+    adds the bounded tasks of the rotation build."""
     bounded = ["slot", "limb"]
-    # the two long bounded tasks go first, so that neither starts last
-    run_proof("seq_order", ["slot", "limb", "sb", "sb_cover"])
+    if os.environ.get("SM_FORMAL_ALL") == "1":
+        bounded += ["rot_slot", "rot_limb"]
+    # the long bounded tasks go first, so that none starts last
+    run_proof("seq_order", bounded + ["sb", "sb_cover"])
     sby = ROOT / "dv/formal/seq_order/seq_order.sby"
     lines = ["seq_order_sb: unbounded, k-induction"]
     for task in bounded:
@@ -152,6 +155,13 @@ def test_seq_order():
         lines.append(f"seq_order_{task}: bounded, {reached} of {task_options(sby, task)[1]} cycles")
     (BUILD / "seq_order" / "report.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
+
+
+def test_auto_perm():
+    """sm_auto's drain reads every source coefficient once and writes it where sigma_g puts it,
+    with its sign, at N = 2^5 for every odd g, unbounded, with its cover; g and h of
+    sm_auto_galois for every valid command at LOGN_MAX 5 and 8, unbounded."""
+    run_proof("auto_perm", ["prove", "galois_n8", "cover", "galois"])
 
 
 def test_cmd_ring():

@@ -68,7 +68,8 @@ def test_build_selftest(width, selftest_bench):
     assert selftest_bench(width).is_file()
 
 
-CASE_NAMES = sorted(path.stem for path in CASE_SPECS.glob("*.json"))
+# the rotation engine's cases (rot_*) run in test_rot.py
+CASE_NAMES = sorted(path.stem for path in CASE_SPECS.glob("*.json") if not path.stem.startswith("rot_"))
 
 # every case on the default build, the small ones on the narrower builds too
 CASE_RUNS = [(name, "default") for name in CASE_NAMES]
