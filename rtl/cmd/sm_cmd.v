@@ -411,6 +411,8 @@ module sm_cmd #(
         RD_DECODE: begin
           if (rd_ram && !locked) begin
             rd_state_reg <= RD_RAM;
+          end else if (rd_prime) begin
+            rd_state_reg <= RD_RAM_DATA;
           end else begin
             rd_state_reg <= RD_RESP;
           end
@@ -440,14 +442,12 @@ module sm_cmd #(
         rd_data_reg <= csr_rdata;
       end else if (rd_set) begin
         rd_data_reg <= host_set_rdata;
-      end else if (rd_prime) begin
-        rd_data_reg <= host_prime_rdata;
       end else begin
         rd_data_reg <= 32'd0;
       end
     end
     if (rd_state_reg == RD_RAM_DATA) begin
-      rd_data_reg <= host_ram_rdata;
+      rd_data_reg <= rd_prime ? host_prime_rdata : host_ram_rdata;
     end
   end
 
@@ -484,6 +484,7 @@ module sm_cmd #(
   wire [12:0] host_ram_addr = host_ram_we ? wr_addr_reg[CONST_AW-1:0] : rd_addr_reg[CONST_AW-1:0];
   wire        host_set_we = commit && wr_set;
   wire        host_prime_we = commit && wr_prime;
+  wire        host_prime_re = (rd_state_reg == RD_DECODE) && rd_prime;
 
   sm_cmd_tables #(
       .BUTTERFLIES(BUTTERFLIES),
@@ -495,6 +496,7 @@ module sm_cmd #(
       .rst_n           (rst_n),
       .host_set_we     (host_set_we),
       .host_prime_we   (host_prime_we),
+      .host_prime_re   (host_prime_re),
       .host_wr_index   (wr_addr_reg[7:0]),
       .host_wdata      (wr_data_reg),
       .host_rd_index   (rd_addr_reg[7:0]),

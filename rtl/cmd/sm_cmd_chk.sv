@@ -62,6 +62,9 @@ module sm_cmd_chk #(
     input        locked,
     input        host_set_we,
     input        host_prime_we,
+    input        host_prime_re,
+    input        prime_rd_hit,
+    input        prime_wr_valid,
     input [ 3:0] ring_state,
     input        active,
     input        halted,
@@ -244,6 +247,15 @@ module sm_cmd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     locked |-> !host_set_we && !host_prime_we && !ram_we);
 
+  // The prime copies are written a cycle after the commit, and a host read
+  // that meets that write takes the write data, which must hold one more cycle.
+  a_prime_write_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) prime_wr_valid |-> !locked);
+
+  a_prime_forward_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_prime_re && prime_rd_hit |-> !host_prime_we);
+
   // coverage of the main situations
   c_full_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -330,6 +342,9 @@ bind sm_cmd sm_cmd_chk #(
     .locked        (locked),
     .host_set_we   (host_set_we),
     .host_prime_we (host_prime_we),
+    .host_prime_re (host_prime_re),
+    .prime_rd_hit  (u_tables.host_rd_hit),
+    .prime_wr_valid(u_tables.prime_wr_valid),
     .ring_state    (u_ring.state_reg),
     .active        (active),
     .halted        (halted),

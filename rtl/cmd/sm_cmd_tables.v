@@ -1,8 +1,9 @@
 // Parameter sets, prime table and constant RAM with their engine read ports.
-// The host side writes sets and prime entries through a commit strobe and
-// reads them combinationally. The constant RAM has one port shared between the
-// crd read port, which always wins, and host accesses, which wait for a free
-// cycle.
+// The sets are flops that the host reads combinationally. The prime table is
+// kept in register files, one copy per reader, and a host read of it returns
+// its word one cycle after the request. The constant RAM has one port shared
+// between the crd read port, which always wins, and host accesses, which wait
+// for a free cycle.
 module sm_cmd_tables #(
     parameter BUTTERFLIES = 16,
     parameter LOGN_MAX = 14,
@@ -20,6 +21,7 @@ module sm_cmd_tables #(
     input         host_prime_we,
     input  [ 7:0] host_wr_index,
     input  [31:0] host_wdata,
+    input         host_prime_re,
     input  [ 7:0] host_rd_index,
     output [31:0] host_set_rdata,
     output [31:0] host_prime_rdata,
@@ -88,6 +90,7 @@ module sm_cmd_tables #(
   localparam PRIME_WORD_N_INV = 3'd4;
   localparam PRIME_WORD_P_INV = 3'd5;
   localparam PRIME_WORD_HALF_P = 3'd6;
+  localparam PRIME_WORD_RESERVED = 3'd7;
 
   integer              s;
 
@@ -140,87 +143,148 @@ module sm_cmd_tables #(
 
   assign host_set_rdata = set_rd_word;
 
-  // prime table, one array per field, contents undefined after reset
-  reg  [       31:0] prime_p_reg                         [0:ENTRIES-1];
-  reg  [       31:0] prime_mu_reg                        [0:ENTRIES-1];
-  reg  [       31:0] prime_psi_reg                       [0:ENTRIES-1];
-  reg  [       31:0] prime_psi_inv_reg                   [0:ENTRIES-1];
-  reg  [       31:0] prime_n_inv_reg                     [0:ENTRIES-1];
-  reg  [       31:0] prime_p_inv_reg                     [0:ENTRIES-1];
-  reg  [       31:0] prime_half_p_reg                    [0:ENTRIES-1];
+  // Prime table. Every reader has its own copy in register files: one RAM per
+  // field for port A, the p, mu and HALF_P fields again for port B, and a
+  // word-wide copy indexed like the registers for host reads.
+  localparam FIELDS = 7;
+  localparam [FIELDS-1:0] FIELD_ONE = {{(FIELDS - 1) {1'b0}}, 1'b1};
 
-  wire [ENTRY_W-1:0] prime_wr_entry = host_wr_index[7:3];
-  wire [        2:0] prime_wr_word = host_wr_index[2:0];
+  // Host writes are registered and reach every copy one cycle after the
+  // commit. No engine uses table data while the tables are unlocked, so only
+  // host reads can see the delay, and they take the data from here.
+  reg  [FIELDS-1:0] prime_wr_field_reg;
+  reg  [       7:0] prime_wr_index_reg;
+  reg  [      31:0] prime_wr_data_reg;
+  wire              prime_wr_valid = |prime_wr_field_reg;
 
   always @(posedge clk) begin
-    if (host_prime_we) begin
-      case (prime_wr_word)
-        PRIME_WORD_P:       prime_p_reg[prime_wr_entry] <= host_wdata;
-        PRIME_WORD_MU:      prime_mu_reg[prime_wr_entry] <= host_wdata;
-        PRIME_WORD_PSI:     prime_psi_reg[prime_wr_entry] <= host_wdata;
-        PRIME_WORD_PSI_INV: prime_psi_inv_reg[prime_wr_entry] <= host_wdata;
-        PRIME_WORD_N_INV:   prime_n_inv_reg[prime_wr_entry] <= host_wdata;
-        PRIME_WORD_P_INV:   prime_p_inv_reg[prime_wr_entry] <= host_wdata;
-        PRIME_WORD_HALF_P:  prime_half_p_reg[prime_wr_entry] <= host_wdata;
-        default:            ;
-      endcase
+    if (!rst_n) begin
+      prime_wr_field_reg <= {FIELDS{1'b0}};
+    end else if (host_prime_we) begin
+      prime_wr_field_reg <= FIELD_ONE << host_wr_index[2:0];
+    end else begin
+      prime_wr_field_reg <= {FIELDS{1'b0}};
     end
   end
 
-  // host prime read
-  wire [ENTRY_W-1:0] prime_rd_entry = host_rd_index[7:3];
-  reg  [       31:0] prime_rd_word;
-
-  always @(*) begin
-    case (host_rd_index[2:0])
-      PRIME_WORD_P:       prime_rd_word = prime_p_reg[prime_rd_entry];
-      PRIME_WORD_MU:      prime_rd_word = prime_mu_reg[prime_rd_entry];
-      PRIME_WORD_PSI:     prime_rd_word = prime_psi_reg[prime_rd_entry];
-      PRIME_WORD_PSI_INV: prime_rd_word = prime_psi_inv_reg[prime_rd_entry];
-      PRIME_WORD_N_INV:   prime_rd_word = prime_n_inv_reg[prime_rd_entry];
-      PRIME_WORD_P_INV:   prime_rd_word = prime_p_inv_reg[prime_rd_entry];
-      PRIME_WORD_HALF_P:  prime_rd_word = prime_half_p_reg[prime_rd_entry];
-      default:            prime_rd_word = 32'd0;
-    endcase
+  always @(posedge clk) begin
+    if (host_prime_we) begin
+      prime_wr_index_reg <= host_wr_index;
+      prime_wr_data_reg  <= host_wdata;
+    end
   end
 
-  assign host_prime_rdata = prime_rd_word;
+  // Port A and port B copies. A field drops its read in the cycle it is
+  // written, because the macros return undefined data then.
+  wire [FIELDS*32-1:0] tbla_fields;
+  wire [         31:0] tblb_p_ram;
+  wire [         31:0] tblb_mu_ram;
+  wire [         31:0] tblb_half_p_ram;
 
-  // engine ports, registered one cycle after the entry
-  reg [31:0] tbla_p_reg;
-  reg [31:0] tbla_mu_reg;
-  reg [31:0] tbla_psi_reg;
-  reg [31:0] tbla_psi_inv_reg;
-  reg [31:0] tbla_n_inv_reg;
-  reg [31:0] tbla_p_inv_reg;
-  reg [31:0] tbla_half_p_reg;
-  reg [31:0] tblb_p_reg;
-  reg [31:0] tblb_mu_reg;
-  reg [31:0] tblb_half_p_reg;
+  genvar f;
+
+  generate
+    for (f = 0; f < FIELDS; f = f + 1) begin : g_port_a
+      sm_ram_1r1w #(
+          .WIDTH (32),
+          .DEPTH (ENTRIES),
+          .ADDR_W(ENTRY_W)
+      ) u_ram (
+          .clk  (clk),
+          .we   (prime_wr_field_reg[f]),
+          .waddr(prime_wr_index_reg[7:3]),
+          .wdata(prime_wr_data_reg),
+          .re   (!prime_wr_field_reg[f]),
+          .raddr(tbla_entry),
+          .rdata(tbla_fields[f*32+:32])
+      );
+    end
+  endgenerate
+
+  sm_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ENTRY_W)
+  ) u_port_b_p (
+      .clk  (clk),
+      .we   (prime_wr_field_reg[PRIME_WORD_P]),
+      .waddr(prime_wr_index_reg[7:3]),
+      .wdata(prime_wr_data_reg),
+      .re   (!prime_wr_field_reg[PRIME_WORD_P]),
+      .raddr(tblb_entry),
+      .rdata(tblb_p_ram)
+  );
+
+  sm_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ENTRY_W)
+  ) u_port_b_mu (
+      .clk  (clk),
+      .we   (prime_wr_field_reg[PRIME_WORD_MU]),
+      .waddr(prime_wr_index_reg[7:3]),
+      .wdata(prime_wr_data_reg),
+      .re   (!prime_wr_field_reg[PRIME_WORD_MU]),
+      .raddr(tblb_entry),
+      .rdata(tblb_mu_ram)
+  );
+
+  sm_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ENTRY_W)
+  ) u_port_b_half_p (
+      .clk  (clk),
+      .we   (prime_wr_field_reg[PRIME_WORD_HALF_P]),
+      .waddr(prime_wr_index_reg[7:3]),
+      .wdata(prime_wr_data_reg),
+      .re   (!prime_wr_field_reg[PRIME_WORD_HALF_P]),
+      .raddr(tblb_entry),
+      .rdata(tblb_half_p_ram)
+  );
+
+  assign tbla_p       = tbla_fields[PRIME_WORD_P*32+:32];
+  assign tbla_mu      = tbla_fields[PRIME_WORD_MU*32+:32];
+  assign tbla_psi     = tbla_fields[PRIME_WORD_PSI*32+:32];
+  assign tbla_psi_inv = tbla_fields[PRIME_WORD_PSI_INV*32+:32];
+  assign tbla_n_inv   = tbla_fields[PRIME_WORD_N_INV*32+:32];
+  assign tbla_p_inv   = tbla_fields[PRIME_WORD_P_INV*32+:32];
+  assign tbla_half_p  = tbla_fields[PRIME_WORD_HALF_P*32+:32];
+  assign tblb_p       = tblb_p_ram;
+  assign tblb_mu      = tblb_mu_ram;
+  assign tblb_half_p  = tblb_half_p_ram;
+
+  // Host copy, read one cycle after the request. A read that meets the
+  // delayed write of its own word takes the write data instead, which is what
+  // the RAM holds from the next cycle on.
+  wire        host_rd_hit = prime_wr_valid && (prime_wr_index_reg == host_rd_index);
+  wire [31:0] host_copy_rdata;
+  reg         host_rd_hit_reg;
+  reg         host_rd_reserved_reg;
+
+  sm_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (ENTRIES * 8),
+      .ADDR_W(8)
+  ) u_host_copy (
+      .clk  (clk),
+      .we   (prime_wr_valid),
+      .waddr(prime_wr_index_reg),
+      .wdata(prime_wr_data_reg),
+      .re   (host_prime_re && !host_rd_hit),
+      .raddr(host_rd_index),
+      .rdata(host_copy_rdata)
+  );
 
   always @(posedge clk) begin
-    tbla_p_reg       <= prime_p_reg[tbla_entry];
-    tbla_mu_reg      <= prime_mu_reg[tbla_entry];
-    tbla_psi_reg     <= prime_psi_reg[tbla_entry];
-    tbla_psi_inv_reg <= prime_psi_inv_reg[tbla_entry];
-    tbla_n_inv_reg   <= prime_n_inv_reg[tbla_entry];
-    tbla_p_inv_reg   <= prime_p_inv_reg[tbla_entry];
-    tbla_half_p_reg  <= prime_half_p_reg[tbla_entry];
-    tblb_p_reg       <= prime_p_reg[tblb_entry];
-    tblb_mu_reg      <= prime_mu_reg[tblb_entry];
-    tblb_half_p_reg  <= prime_half_p_reg[tblb_entry];
+    if (host_prime_re) begin
+      host_rd_hit_reg      <= host_rd_hit;
+      host_rd_reserved_reg <= host_rd_index[2:0] == PRIME_WORD_RESERVED;
+    end
   end
 
-  assign tbla_p       = tbla_p_reg;
-  assign tbla_mu      = tbla_mu_reg;
-  assign tbla_psi     = tbla_psi_reg;
-  assign tbla_psi_inv = tbla_psi_inv_reg;
-  assign tbla_n_inv   = tbla_n_inv_reg;
-  assign tbla_p_inv   = tbla_p_inv_reg;
-  assign tbla_half_p  = tbla_half_p_reg;
-  assign tblb_p       = tblb_p_reg;
-  assign tblb_mu      = tblb_mu_reg;
-  assign tblb_half_p  = tblb_half_p_reg;
+  assign host_prime_rdata = host_rd_reserved_reg ? 32'd0 :
+                            host_rd_hit_reg ? prime_wr_data_reg : host_copy_rdata;
 
   // constant RAM, crd requests registered before the macro
   reg                crd_pend_reg;

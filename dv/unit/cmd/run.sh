@@ -28,8 +28,9 @@ for config in "${configs[@]}"; do
     -GBUTTERFLIES="$butterflies" -GLOGN_MAX="$logn_max" -GL_MAX="$l_max" \
     -GAXI_DATA_W="$data_w" -GAXI_ADDR_W="$addr_w" \
     +incdir+rtl \
-    rtl/common/sm_ram_sp.v rtl/cmd/sm_cmd_tables.v rtl/cmd/sm_cmd_ring.v rtl/cmd/sm_cmd.v \
-    rtl/cmd/sm_cmd_chk.sv rtl/cmd/sm_cmd_ring_model_chk.sv rtl/cmd/sm_cmd_ring_chk.sv \
+    rtl/common/sm_ram_sp.v rtl/common/sm_ram_1r1w.v rtl/cmd/sm_cmd_tables.v rtl/cmd/sm_cmd_ring.v \
+    rtl/cmd/sm_cmd.v rtl/cmd/sm_cmd_chk.sv rtl/cmd/sm_cmd_ring_model_chk.sv \
+    rtl/cmd/sm_cmd_ring_chk.sv rtl/common/sm_ram_1r1w_chk.sv \
     dv/unit/cmd/tb_cmd.sv >"$obj.log" 2>&1; then
     tail -40 "$obj.log"
     echo "$name: build failed"

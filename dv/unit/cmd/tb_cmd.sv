@@ -493,12 +493,12 @@ module tb_cmd;
   endfunction
 
   // A write and a read, each valid and BREADY rising at its own cycle
-  // counted from the first. Returns the read data and the order of the
-  // handshakes as seen at the ports.
+  // counted from the first. Returns the read data, the order of the
+  // handshakes as seen at the ports and the cycles from B to AR.
   task automatic write_read_timed(input logic [15:0] waddr, input logic [31:0] wdata,
                                   input logic [15:0] raddr, input int aw_at, input int w_at,
                                   input int ar_at, input int b_at, output logic [31:0] rdata,
-                                  output int order);
+                                  output int order, output int b_to_ar);
     bit aw_done;
     bit w_done;
     bit ar_done;
@@ -569,6 +569,7 @@ module tb_cmd;
     else if (ar_step < b_step) order = ORDER_BETWEEN;
     else if (ar_step == b_step) order = ORDER_WITH_RESPONSE;
     else order = ORDER_AFTER;
+    b_to_ar = ar_step - b_step;
   endtask
 
   // memory holding descriptors and records, 32-byte words
@@ -1131,7 +1132,9 @@ module tb_cmd;
     logic [31:0] next;
     logic [31:0] data;
     int order;
+    int b_to_ar;
     int seen[5];
+    int next_to_b[2];
     int bready_at[3] = '{0, 2, 4};
     raddr = doorbell ? R_STATUS : waddr;
     value = doorbell ? 32'd0 : $urandom;
@@ -1139,6 +1142,7 @@ module tb_cmd;
     current = value & mask;
     read_check(raddr, current);
     foreach (seen[k]) seen[k] = 0;
+    foreach (next_to_b[k]) next_to_b[k] = 0;
     for (int aw_at = 0; aw_at < 3; aw_at++) begin
       for (int w_at = 0; w_at < 3; w_at++) begin
         for (int ar_at = 0; ar_at < 8; ar_at++) begin
@@ -1150,8 +1154,10 @@ module tb_cmd;
               do value = $urandom; while ((value & mask) == current);
               next = value & mask;
             end
-            write_read_timed(waddr, value, raddr, aw_at, w_at, ar_at, bready_at[b], data, order);
+            write_read_timed(waddr, value, raddr, aw_at, w_at, ar_at, bready_at[b], data, order,
+                             b_to_ar);
             seen[order]++;
+            if (b_to_ar == -1 || b_to_ar == 0) next_to_b[b_to_ar+1]++;
             check($sformatf("%s read %s", name, order_name(order)), data,
                   order >= ORDER_WITH_RESPONSE ? next : current);
             current = next;
@@ -1162,6 +1168,10 @@ module tb_cmd;
     foreach (seen[k]) begin
       check_true($sformatf("%s read %s exercised", name, order_name(k)), seen[k] > 0);
     end
+
+    // reads in the cycle before B and with it
+    check_true($sformatf("%s read one cycle before B exercised", name), next_to_b[0] > 0);
+    check_true($sformatf("%s read with B exercised", name), next_to_b[1] > 0);
   endtask
 
   // Runs while the ring is idle and the tables are loaded, with the crd port
@@ -1318,7 +1328,8 @@ module tb_cmd;
                                    input int parity, input string what);
     logic [31:0] data;
     int order;
-    write_read_timed(waddr, value, raddr, 0, 0, 3 + parity % 2, 4, data, order);
+    int b_to_ar;
+    write_read_timed(waddr, value, raddr, 0, 0, 3 + parity % 2, 4, data, order, b_to_ar);
     side_seen[order]++;
     check($sformatf("%s, read %s", what, order_name(order)), data & mask,
           order >= ORDER_WITH_RESPONSE ? new_value : old_value);
