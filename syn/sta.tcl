@@ -95,7 +95,7 @@ foreach inst [sta::network_leaf_instances] {
   set ref [get_property $inst ref_name]
   incr unit_cells($unit)
   set unit_area($unit) [expr { $unit_area($unit) + [ref_area $ref] }]
-  if { [string match fakeram* $ref] } {
+  if { [string match fakeram* $ref] || [string match fakeregfile* $ref] } {
     incr unit_macros($unit)
   } elseif { [string match DFF* $ref] } {
     incr unit_flops($unit)

@@ -403,7 +403,7 @@ module tb_ram_map;
   localparam int K_RF_32X46 = 0;
   localparam int K_RF_64X64 = 1;
   localparam int K_RF_128X64 = 2;
-  localparam int CASES = 12;
+  localparam int CASES = 14;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -479,6 +479,20 @@ module tb_ram_map;
       checks[9],
       errors[9],
       done[9]
+  );
+
+  // prime table: a field copy and the host copy
+  tb_regfile_case #(32, 32, 5, K_RF_32X46, 1, 1, 23) u_rf_field (
+      clk,
+      checks[12],
+      errors[12],
+      done[12]
+  );
+  tb_regfile_case #(32, 256, 8, K_RF_128X64, 2, 1, 24) u_rf_host (
+      clk,
+      checks[13],
+      errors[13],
+      done[13]
   );
 
   // the FIFO on its macros
