@@ -484,7 +484,6 @@ module sm_cmd #(
   wire [12:0] host_ram_addr = host_ram_we ? wr_addr_reg[CONST_AW-1:0] : rd_addr_reg[CONST_AW-1:0];
   wire        host_set_we = commit && wr_set;
   wire        host_prime_we = commit && wr_prime;
-  wire        host_prime_re = (rd_state_reg == RD_DECODE) && rd_prime;
 
   sm_cmd_tables #(
       .BUTTERFLIES(BUTTERFLIES),
@@ -496,7 +495,6 @@ module sm_cmd #(
       .rst_n           (rst_n),
       .host_set_we     (host_set_we),
       .host_prime_we   (host_prime_we),
-      .host_prime_re   (host_prime_re),
       .host_wr_index   (wr_addr_reg[7:0]),
       .host_wdata      (wr_data_reg),
       .host_rd_index   (rd_addr_reg[7:0]),

@@ -62,8 +62,6 @@ module sm_cmd_chk #(
     input        locked,
     input        host_set_we,
     input        host_prime_we,
-    input        host_prime_re,
-    input        prime_rd_hit,
     input        prime_wr_valid,
     input [ 3:0] ring_state,
     input        active,
@@ -253,8 +251,7 @@ module sm_cmd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) prime_wr_valid |-> !locked);
 
   a_prime_forward_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    host_prime_re && prime_rd_hit |-> !host_prime_we);
+  assert property (@(posedge clk) disable iff (!rst_n) prime_wr_valid |-> !host_prime_we);
 
   // coverage of the main situations
   c_full_wait :
@@ -342,8 +339,6 @@ bind sm_cmd sm_cmd_chk #(
     .locked        (locked),
     .host_set_we   (host_set_we),
     .host_prime_we (host_prime_we),
-    .host_prime_re (host_prime_re),
-    .prime_rd_hit  (u_tables.host_rd_hit),
     .prime_wr_valid(u_tables.prime_wr_valid),
     .ring_state    (u_ring.state_reg),
     .active        (active),

@@ -1,7 +1,7 @@
 // Parameter sets, prime table and constant RAM with their engine read ports.
 // The sets are flops that the host reads combinationally. The prime table is
-// kept in register files, one copy per reader, and a host read of it returns
-// its word one cycle after the request. The constant RAM has one port shared
+// kept in register files, one copy per reader, and the host copy returns the
+// word at the read index one cycle later. The constant RAM has one port shared
 // between the crd read port, which always wins, and host accesses, which wait
 // for a free cycle.
 module sm_cmd_tables #(
@@ -21,7 +21,6 @@ module sm_cmd_tables #(
     input         host_prime_we,
     input  [ 7:0] host_wr_index,
     input  [31:0] host_wdata,
-    input         host_prime_re,
     input  [ 7:0] host_rd_index,
     output [31:0] host_set_rdata,
     output [31:0] host_prime_rdata,
@@ -254,7 +253,7 @@ module sm_cmd_tables #(
   assign tblb_mu      = tblb_mu_ram;
   assign tblb_half_p  = tblb_half_p_ram;
 
-  // Host copy, read one cycle after the request. A read that meets the
+  // Host copy, read every cycle at the read index. A read that meets the
   // delayed write of its own word takes the write data instead, which is what
   // the RAM holds from the next cycle on.
   wire        host_rd_hit = prime_wr_valid && (prime_wr_index_reg == host_rd_index);
@@ -271,16 +270,14 @@ module sm_cmd_tables #(
       .we   (prime_wr_valid),
       .waddr(prime_wr_index_reg),
       .wdata(prime_wr_data_reg),
-      .re   (host_prime_re && !host_rd_hit),
+      .re   (!host_rd_hit),
       .raddr(host_rd_index),
       .rdata(host_copy_rdata)
   );
 
   always @(posedge clk) begin
-    if (host_prime_re) begin
-      host_rd_hit_reg      <= host_rd_hit;
-      host_rd_reserved_reg <= host_rd_index[2:0] == PRIME_WORD_RESERVED;
-    end
+    host_rd_hit_reg      <= host_rd_hit;
+    host_rd_reserved_reg <= host_rd_index[2:0] == PRIME_WORD_RESERVED;
   end
 
   assign host_prime_rdata = host_rd_reserved_reg ? 32'd0 :
