@@ -142,19 +142,18 @@ module sm_cmd_tables #(
 
   assign host_set_rdata = set_rd_word;
 
-  // Prime table. Every reader has its own copy in register files: one RAM per
-  // field for port A, the p, mu and HALF_P fields again for port B, and a
-  // word-wide copy indexed like the registers for host reads.
+  // prime table, one copy per reader
   localparam FIELDS = 7;
   localparam [FIELDS-1:0] FIELD_ONE = {{(FIELDS - 1) {1'b0}}, 1'b1};
+  localparam HOST_AW = ENTRY_W + 3;
 
   // Host writes are registered and reach every copy one cycle after the
   // commit. No engine uses table data while the tables are unlocked, so only
   // host reads can see the delay, and they take the data from here.
-  reg  [FIELDS-1:0] prime_wr_field_reg;
-  reg  [       7:0] prime_wr_index_reg;
-  reg  [      31:0] prime_wr_data_reg;
-  wire              prime_wr_valid = |prime_wr_field_reg;
+  reg  [ FIELDS-1:0] prime_wr_field_reg;
+  reg  [HOST_AW-1:0] prime_wr_index_reg;
+  reg  [       31:0] prime_wr_data_reg;
+  wire               prime_wr_valid = |prime_wr_field_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -176,9 +175,6 @@ module sm_cmd_tables #(
   // Port A and port B copies. A field drops its read in the cycle it is
   // written, because the macros return undefined data then.
   wire [FIELDS*32-1:0] tbla_fields;
-  wire [         31:0] tblb_p_ram;
-  wire [         31:0] tblb_mu_ram;
-  wire [         31:0] tblb_half_p_ram;
 
   genvar f;
 
@@ -191,7 +187,7 @@ module sm_cmd_tables #(
       ) u_ram (
           .clk  (clk),
           .we   (prime_wr_field_reg[f]),
-          .waddr(prime_wr_index_reg[7:3]),
+          .waddr(prime_wr_index_reg[HOST_AW-1:3]),
           .wdata(prime_wr_data_reg),
           .re   (!prime_wr_field_reg[f]),
           .raddr(tbla_entry),
@@ -207,11 +203,11 @@ module sm_cmd_tables #(
   ) u_port_b_p (
       .clk  (clk),
       .we   (prime_wr_field_reg[PRIME_WORD_P]),
-      .waddr(prime_wr_index_reg[7:3]),
+      .waddr(prime_wr_index_reg[HOST_AW-1:3]),
       .wdata(prime_wr_data_reg),
       .re   (!prime_wr_field_reg[PRIME_WORD_P]),
       .raddr(tblb_entry),
-      .rdata(tblb_p_ram)
+      .rdata(tblb_p)
   );
 
   sm_ram_1r1w #(
@@ -221,11 +217,11 @@ module sm_cmd_tables #(
   ) u_port_b_mu (
       .clk  (clk),
       .we   (prime_wr_field_reg[PRIME_WORD_MU]),
-      .waddr(prime_wr_index_reg[7:3]),
+      .waddr(prime_wr_index_reg[HOST_AW-1:3]),
       .wdata(prime_wr_data_reg),
       .re   (!prime_wr_field_reg[PRIME_WORD_MU]),
       .raddr(tblb_entry),
-      .rdata(tblb_mu_ram)
+      .rdata(tblb_mu)
   );
 
   sm_ram_1r1w #(
@@ -235,11 +231,11 @@ module sm_cmd_tables #(
   ) u_port_b_half_p (
       .clk  (clk),
       .we   (prime_wr_field_reg[PRIME_WORD_HALF_P]),
-      .waddr(prime_wr_index_reg[7:3]),
+      .waddr(prime_wr_index_reg[HOST_AW-1:3]),
       .wdata(prime_wr_data_reg),
       .re   (!prime_wr_field_reg[PRIME_WORD_HALF_P]),
       .raddr(tblb_entry),
-      .rdata(tblb_half_p_ram)
+      .rdata(tblb_half_p)
   );
 
   assign tbla_p       = tbla_fields[PRIME_WORD_P*32+:32];
@@ -249,9 +245,6 @@ module sm_cmd_tables #(
   assign tbla_n_inv   = tbla_fields[PRIME_WORD_N_INV*32+:32];
   assign tbla_p_inv   = tbla_fields[PRIME_WORD_P_INV*32+:32];
   assign tbla_half_p  = tbla_fields[PRIME_WORD_HALF_P*32+:32];
-  assign tblb_p       = tblb_p_ram;
-  assign tblb_mu      = tblb_mu_ram;
-  assign tblb_half_p  = tblb_half_p_ram;
 
   // Host copy, read every cycle at the read index. A read that meets the
   // delayed write of its own word takes the write data instead, which is what
@@ -263,8 +256,8 @@ module sm_cmd_tables #(
 
   sm_ram_1r1w #(
       .WIDTH (32),
-      .DEPTH (ENTRIES * 8),
-      .ADDR_W(8)
+      .DEPTH (1 << HOST_AW),
+      .ADDR_W(HOST_AW)
   ) u_host_copy (
       .clk  (clk),
       .we   (prime_wr_valid),
