@@ -1201,22 +1201,63 @@ when both AW and W are valid, decoded in the next cycle (refused with SLVERR for
 a table write while locked) and answered. Control registers and tables change
 in the cycle after the write response handshake. A constant RAM access goes
 through an extra state that waits for a cycle when sm_bconv does not use the
-RAM port, and a read returns the RAM word one cycle after the access. The RAM
+RAM port, and a read returns the RAM word one cycle after the access. A
+prime-table read takes its word one cycle after the decode cycle. The RAM
 write is made after the write response, so that it becomes visible to reads
 at the same point as a register write. A read whose AR handshake comes in the
 response cycle or later still finds that write waiting when it is decoded,
 and ``rd_yield_reg`` makes it wait for the write, while every earlier read
 goes first.
 
-``sm_cmd_tables`` keeps the eight parameter sets and the prime table in flops,
-with one array per prime field, and the constant RAM in an ``sm_ram_sp`` of
-8,192 x 32. Table port A (sm_seq) returns p, mu, psi, psi^-1, N^-1, P_INV and
-HALF_P, and port B (sm_bconv) p, mu and HALF_P, both registered one cycle after
-the entry. The constant RAM registers the sm_bconv request before the macro,
-which gives the two-cycle latency, and gives that port priority over the host.
-The prime table stays in flops, because it is read at three independent
-entries in a cycle (both ports and the host read, which sm_cmd takes in its
-decode cycle).
+``sm_cmd_tables`` keeps the eight parameter sets in flops, which the engines
+and the host read combinationally. The constant RAM is an ``sm_ram_sp`` of
+8,192 x 32. It registers the sm_bconv request before the macro, which gives
+the two-cycle latency, and gives that port priority over the host.
+
+The prime table is read at three independent entries in every cycle. Port A
+(sm_seq) needs p, mu, psi, psi^-1, N^-1, P_INV and HALF_P, port B (sm_bconv)
+needs p, mu and HALF_P, and the host reads one word. Each reader therefore has
+a copy of its own in ``sm_ram_1r1w`` register files:
+
+====== =================================== ================ ====================
+Copy   RAMs                                Read address     Macros
+====== =================================== ================ ====================
+Port A seven of 32 x 32, one per field     ``tbla_entry``   7 fakeregfile_32x46
+Port B three of 32 x 32 (p, mu, HALF_P)    ``tblb_entry``   3 fakeregfile_32x46
+Host   one of 256 x 32, entry and word     register index   2 fakeregfile_128x64
+====== =================================== ================ ====================
+
+The engine ports read every cycle, and the RAM output register is the one
+cycle of ``TBL_RD_LAT`` that sm_seq and sm_bconv see. The engine copies hold
+one field per RAM because a host write changes one field and the wrapper has
+no write mask. The host copy only ever reads one word, so it takes the
+register layout, and word 7 of an entry is never written and reads zero.
+
+A host write is registered when it commits and reaches all three copies in
+the next cycle. A field RAM drops its engine read in the cycle it is written,
+because a read of the word being written returns undefined data. The engines
+see neither the delay nor the dropped read, because they use table data only
+while the tables are locked, and no write commits then.
+
+The host copy reads the word at sm_cmd's read index in every cycle. sm_cmd
+takes the word read in its decode cycle one cycle later, in ``RD_RAM_DATA``,
+so a ``PRIME`` read answers one cycle later than a ``SET`` read. The delayed
+write matters only to a read decoded in the cycle in which the write reaches
+the RAMs. Its AR handshake came with the B handshake, so it must return the
+new value. The tables find it by comparing its index with the registered
+write, skip the RAM read and return the write data. For example, with the B
+handshake of a ``PRIME[3].PSI`` write in cycle c:
+
+===== ================================== ======================================
+Cycle Write                              Read of ``PRIME[3].PSI``
+===== ================================== ======================================
+c     B handshake, write registered      decoded if AR came in c - 1, RAM read
+                                         before the write, old value
+c + 1 all copies written                 decoded if AR came in c, write data
+                                         taken from the register, new value
+c + 2                                    decoded if AR came in c + 1, RAM read,
+                                         new value
+===== ================================== ======================================
 
 ``sm_cmd_ring`` runs the rings with the state machine below. A command
 passes through every state from ``S_CLEAR`` to ``S_WRITE_WAIT`` in order, and a

@@ -201,12 +201,21 @@ array.
      - every bank its own word
      - flops
      - one request register per bank, which Yosys collects as one array
-   * - Prime table (sm_cmd_tables)
+   * - Prime table, port A copy (sm_cmd_tables)
      - 32 x 224
-     - three reads (ports A and B, host), one write
-     - flops
-     - three reads at independent entries, and sm_cmd takes the host read in
-       its decode cycle without waiting for a RAM
+     - one read, one write
+     - 7 fakeregfile_32x46
+     - one field per macro, because a host write changes one field
+   * - Prime table, port B copy (sm_cmd_tables)
+     - 32 x 96
+     - one read, one write
+     - 3 fakeregfile_32x46
+     - p, mu and HALF_P, one field per macro
+   * - Prime table, host copy (sm_cmd_tables)
+     - 256 x 32
+     - one read, one write
+     - 2 fakeregfile_128x64
+     - one word per host read, less area than eight fakeregfile_32x46
    * - Microcode (sm_seq_rom)
      - 128 x 26
      - one read
