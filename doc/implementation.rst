@@ -277,9 +277,12 @@ read moved one cycle earlier. With the output FIFO in macros, sm_bconv of the
 layout build went from 331,588 cells to 227,128, and its writer sm_bconv_wr
 from 118,069 cells (18,183 flops) to 12,779 cells (2,431 flops) and 12 macros.
 Both figures come from ``syn/run_synth.sh -t sm_bconv -G BUTTERFLIES=4
--G LOGN_MAX=12 -G L_MAX=2 -a``, before and after the change. sm_cmd, whose
-tables did not change, has 68,259 cells in the same run
-(``-t sm_cmd``).
+-G LOGN_MAX=12 -G L_MAX=2 -a``, before and after the change. With the prime
+table in register files, sm_cmd in the same run (``-t sm_cmd``) went from
+68,259 cells (8,761 flops, 4 macros) to 8,894 cells (1,326 flops, 16 macros),
+with a worst setup slack of 824 ps. Its sm_cmd_tables had 63,546 cells before.
+That run now flattens it into sm_cmd, and synthesized alone
+(``-t sm_cmd_tables -a``) it has 5,096 cells.
 
 Layout
 ------
