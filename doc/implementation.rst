@@ -201,12 +201,21 @@ array.
      - every bank its own word
      - flops
      - one request register per bank, which Yosys collects as one array
-   * - Prime table (sm_cmd_tables)
+   * - Prime table, port A copy (sm_cmd_tables)
      - 32 x 224
-     - three reads (ports A and B, host), one write
-     - flops
-     - three reads at independent entries, and sm_cmd takes the host read in
-       its decode cycle without waiting for a RAM
+     - one read, one write
+     - 7 fakeregfile_32x46
+     - one field per macro, because a host write changes one field
+   * - Prime table, port B copy (sm_cmd_tables)
+     - 32 x 96
+     - one read, one write
+     - 3 fakeregfile_32x46
+     - p, mu and HALF_P, one field per macro
+   * - Prime table, host copy (sm_cmd_tables)
+     - 256 x 32
+     - one read, one write
+     - 2 fakeregfile_128x64
+     - one word per host read, less area than eight fakeregfile_32x46
    * - Microcode (sm_seq_rom)
      - 128 x 26
      - one read
@@ -268,9 +277,12 @@ read moved one cycle earlier. With the output FIFO in macros, sm_bconv of the
 layout build went from 331,588 cells to 227,128, and its writer sm_bconv_wr
 from 118,069 cells (18,183 flops) to 12,779 cells (2,431 flops) and 12 macros.
 Both figures come from ``syn/run_synth.sh -t sm_bconv -G BUTTERFLIES=4
--G LOGN_MAX=12 -G L_MAX=2 -a``, before and after the change. sm_cmd, whose
-tables did not change, has 68,259 cells in the same run
-(``-t sm_cmd``).
+-G LOGN_MAX=12 -G L_MAX=2 -a``, before and after the change. With the prime
+table in register files, sm_cmd in the same run (``-t sm_cmd``) went from
+68,259 cells (8,761 flops, 4 macros) to 8,894 cells (1,326 flops, 16 macros),
+with a worst setup slack of 824 ps. Its sm_cmd_tables had 63,546 cells before.
+That run now flattens it into sm_cmd, and synthesized alone
+(``-t sm_cmd_tables -a``) it has 5,096 cells.
 
 Layout
 ------
