@@ -102,9 +102,10 @@ design, and the test or run that covers it.
      - Twenty seeds of the depth-5 circuit take about 34 M cycles, too long
        for the quick suite.
      - serious
-     - CI runs one seed and ``make e2e`` runs every seed as parallel jobs and
-       prints the misses.
-     - ``make e2e``, and ``e2e_seed01`` in ``make test``.
+     - ``make regress`` runs one seed and ``make e2e`` runs every seed as
+       parallel jobs and prints the misses. CI leaves the circuit out, because
+       one seed takes more than a tenth of its two-core budget.
+     - ``make e2e``, and ``e2e_seed01`` in ``make regress``.
    * - 12
      - SLVERR on a key fetch while SCALE c0 runs in sm_bconv and sm_ntt is in
        a pass. Nothing cancels the running passes, the column queue waits for
