@@ -103,8 +103,8 @@ design, and the test or run that covers it.
        for the quick suite.
      - serious
      - ``make regress`` runs one seed and ``make e2e`` runs every seed as
-       parallel jobs and prints the misses. CI leaves the circuit out, because
-       one seed takes more than a tenth of its two-core budget.
+       parallel jobs and prints the misses. CI leaves the circuit out to stay
+       within its two-core time.
      - ``make e2e``, and ``e2e_seed01`` in ``make regress``.
    * - 12
      - SLVERR on a key fetch while SCALE c0 runs in sm_bconv and sm_ntt is in
