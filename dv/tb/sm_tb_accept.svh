@@ -247,7 +247,7 @@ task expect_reset_state(string what);
   bit [31:0] build;
   if (irq !== 1'b0) fail({what, ": irq high after reset"});
   build = 32'(BUTTERFLIES) | 32'(LOGN_MAX) << 8 | 32'(L_MAX) << 12 | 32'(AXI_DATA_W / 8) << 16;
-  steps.push_back(step_expect(REG_ID, ID_VALUE));
+  steps.push_back(step_expect(REG_ID, EXPECTED_ID));
   steps.push_back(step_expect(REG_BUILD, build, 32'h00FF_FFFF));
   zero_regs = '{
       REG_CTRL,
@@ -848,16 +848,13 @@ endtask
 // Region of the first command that the error window covers
 task error_window(string target, desc_t desc, set_t set, output window_t window);
   longint unsigned lb;
-  longint unsigned ws_limbs;
   longint unsigned ws_base;
   lb = limb_bytes(set);
   ws_base = {32'(shadow_value(REG_WS_BASE_HI)), 32'(shadow_value(REG_WS_BASE_LO))} & ADDR_MASK;
-  ws_limbs = 4 * set.k + 3 * (set.l + set.k) + 3 * set.k + 3 * set.l + set.dnum * (set.l + set.alpha)
-               + 2 * set.alpha + 2 * set.l;
   if (target == "key") begin
-    if (desc.op[7:0] != OP_MUL_RELIN) fail("the first command of the case is not MUL_RELIN");
+    if (!uses_key(desc)) fail("the first command of the case reads no key");
     window.lo = desc.addr_key;
-    window.hi = desc.addr_key + 2 * set.dnum * (set.l + set.alpha) * lb;
+    window.hi = desc.addr_key + key_bytes(set);
   end else if (target == "a") begin
     window.lo = desc.addr_a;
     window.hi = desc.addr_a + 2 * set.l * lb;
@@ -866,7 +863,7 @@ task error_window(string target, desc_t desc, set_t set, output window_t window)
     window.hi = desc.addr_out + out_bytes(desc, set);
   end else begin
     window.lo = ws_base;
-    window.hi = ws_base + ws_limbs * lb;
+    window.hi = ws_base + ws_limbs(set) * lb;
   end
 endtask
 
@@ -1355,7 +1352,7 @@ task reset_and_first_access(string what, string kind = "");
   // two edges at least, so that a read cut by the reset has ended
   apply_reset($urandom_range(20, 2));
   if (write_first) steps.push_back(step_write(REG_IRQ_ENABLE, 32'h5));
-  else steps.push_back(step_expect(REG_ID, ID_VALUE));
+  else steps.push_back(step_expect(REG_ID, EXPECTED_ID));
   reg_script(steps, {what, ": first access after reset"});
   if (!probe_done) fail({what, ": reset probe saw no release of rst_n"});
   if (write_first) access = "write";

@@ -46,6 +46,7 @@ package sm_tb_pkg;
   localparam int unsigned PRIME_STRIDE = 32;
 
   localparam bit [31:0] ID_VALUE = 32'h534D_0100;
+  localparam bit [31:0] ROT_ID_VALUE = 32'h5352_0100;
 
   // register fields
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
@@ -65,6 +66,9 @@ package sm_tb_pkg;
 
   localparam int unsigned OP_MUL = 1;
   localparam int unsigned OP_MUL_RELIN = 2;
+  localparam int unsigned OP_ROTATE = 3;
+  localparam int unsigned OP_CONJ = 4;
+  localparam int unsigned OP_GALOIS = 5;
 
   localparam int unsigned RECORD_DONE = 0;
   localparam int unsigned RECORD_AXI_ERROR = 1;

@@ -168,7 +168,7 @@ task test_axil_first_cycle_after_reset();
   apply_reset(4);
   if (irq !== 1'b0) fail("irq high after reset");
   build = 32'(BUTTERFLIES) | 32'(LOGN_MAX) << 8 | 32'(L_MAX) << 12 | 32'(AXI_DATA_W / 8) << 16;
-  steps.push_back(step_expect(REG_ID, ID_VALUE));
+  steps.push_back(step_expect(REG_ID, EXPECTED_ID));
   steps.push_back(step_expect(REG_BUILD, build, 32'h00FF_FFFF));
   zero_regs = '{
       REG_CTRL,
@@ -293,22 +293,8 @@ task test_axil_first_cycle_after_reset();
   if (u_mem.ar_count != 0 || u_mem.aw_count != 0) fail("memory traffic without a command");
 endtask
 
-task test_bad_param();
-  bad_case_t   cases [$];
-  bad_case_t   base;
-  bad_case_t   item;
-  int unsigned count;
-  reg_step_t   steps [$];
-
-  setup_plain_engine();
-  base.name = "";
-  base.set_index = 1;
-  base.cfg = cfg_word(12, 2, 4, 1, 1'b1);
-  base.t = 32'd65537;
-  base.bases = bases_word(0, 12, 24);
-  base.consts = 32'd0;
-  base.desc = plain_desc(32'h0000_0102, 32'h0);
-
+function void mul_bad_cases(bad_case_t base, ref bad_case_t cases[$]);
+  bad_case_t item;
   item = base;
   item.name = "opcode 0";
   item.desc.op = 32'h0000_0100;
@@ -406,10 +392,167 @@ task test_bad_param();
   item.desc.op = 32'h0000_0101;
   item.desc.addr_out += 'h200;
   cases.push_back(item);
+endfunction
+
+// The rotation engine checks neither t, k nor the B run, and ignores ADDR_B,
+// so those rules are left out here. Steps and g are out of range at N = 2^12.
+function void rot_bad_cases(bad_case_t base, ref bad_case_t cases[$]);
+  bad_case_t item;
+  item = base;
+  item.name = "opcode 0";
+  item.desc.op = 32'h0000_0100;
+  cases.push_back(item);
+  item = base;
+  item.name = "opcode 1 (MUL)";
+  item.desc.op = 32'h0000_0101;
+  cases.push_back(item);
+  item = base;
+  item.name = "opcode 2 (MUL_RELIN)";
+  item.desc.op = 32'h0000_0102;
+  cases.push_back(item);
+  item = base;
+  item.name = "opcode 6";
+  item.desc.op = 32'h0000_0106;
+  cases.push_back(item);
+  item = base;
+  item.name = "opcode 0x83";
+  item.desc.op = 32'h0000_0183;
+  cases.push_back(item);
+  item = base;
+  item.name = "set never written";
+  item.desc.op = 32'h0000_0503;
+  cases.push_back(item);
+  item = base;
+  item.name = "VALID clear";
+  item.cfg = cfg_word(12, 2, 4, 1, 1'b0);
+  cases.push_back(item);
+  item = base;
+  item.name = "log2 N 11";
+  item.cfg = cfg_word(11, 2, 4, 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "log2 N above LOGN_MAX";
+  item.cfg = cfg_word(LOGN_MAX + 1, 2, 4, 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "l 0";
+  item.cfg = cfg_word(12, 0, 4, 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "l above L_MAX";
+  item.cfg = cfg_word(12, L_MAX + 1, 4, L_MAX + 1, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "dnum 0";
+  item.cfg = cfg_word(12, 2, 4, 0, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "dnum above l";
+  item.cfg = cfg_word(12, 2, 4, 3, 1'b1);
+  cases.push_back(item);
+  item = base;
+  item.name = "q run past entry 31";
+  item.bases = bases_word(31, 12, 24);
+  cases.push_back(item);
+  item = base;
+  item.name = "P run past entry 31";
+  item.bases = bases_word(0, 12, 31);
+  cases.push_back(item);
+  item = base;
+  item.name = "directory past word 8191";
+  item.consts = 32'd8188;
+  cases.push_back(item);
+  item = base;
+  item.name = "ADDR_A not 4 KiB aligned";
+  item.desc.addr_a += 'h800;
+  cases.push_back(item);
+  item = base;
+  item.name = "ADDR_KEY not 4 KiB aligned";
+  item.desc.addr_key += 'h4;
+  cases.push_back(item);
+  item = base;
+  item.name = "ADDR_OUT not 4 KiB aligned";
+  item.desc.addr_out += 'h100;
+  cases.push_back(item);
+  item = base;
+  item.name = "CONJ with ADDR_KEY not 4 KiB aligned";
+  item.desc.op = 32'h0000_0104;
+  item.desc.addr_key += 'h1000 - 'h40;
+  cases.push_back(item);
+  item = base;
+  item.name = "ROTATE step N/2";
+  item.desc.galois = 32'd2048;
+  cases.push_back(item);
+  item = base;
+  item.name = "ROTATE step -N/2";
+  item.desc.galois = -32'sd2048;
+  cases.push_back(item);
+  item = base;
+  item.name = "ROTATE step 2^31 - 1";
+  item.desc.galois = 32'h7FFF_FFFF;
+  cases.push_back(item);
+  item = base;
+  item.name = "ROTATE step -2^31";
+  item.desc.galois = 32'h8000_0000;
+  cases.push_back(item);
+  item = base;
+  item.name = "GALOIS g 0";
+  item.desc.op = 32'h0000_0105;
+  item.desc.galois = 32'd0;
+  cases.push_back(item);
+  item = base;
+  item.name = "GALOIS g 2";
+  item.desc.op = 32'h0000_0105;
+  item.desc.galois = 32'd2;
+  cases.push_back(item);
+  item = base;
+  item.name = "GALOIS g 2N - 2";
+  item.desc.op = 32'h0000_0105;
+  item.desc.galois = 32'd8190;
+  cases.push_back(item);
+  item = base;
+  item.name = "GALOIS g 2N";
+  item.desc.op = 32'h0000_0105;
+  item.desc.galois = 32'd8192;
+  cases.push_back(item);
+  item = base;
+  item.name = "GALOIS g 2N + 1, valid at a larger N";
+  item.desc.op = 32'h0000_0105;
+  item.desc.galois = 32'd8193;
+  cases.push_back(item);
+  item = base;
+  item.name = "GALOIS g 2^32 - 1";
+  item.desc.op = 32'h0000_0105;
+  item.desc.galois = 32'hFFFF_FFFF;
+  cases.push_back(item);
+endfunction
+
+task test_bad_param();
+  bad_case_t   cases [$];
+  bad_case_t   base;
+  int unsigned count;
+  reg_step_t   steps [$];
+
+  setup_plain_engine();
+  base.name = "";
+  base.set_index = 1;
+  base.cfg = cfg_word(12, 2, 4, 1, 1'b1);
+  base.t = 32'd65537;
+  base.bases = bases_word(0, 12, 24);
+  base.consts = 32'd0;
+  if (ROTATION) begin
+    base.desc = plain_desc(32'h0000_0103, 32'h0);
+    base.desc.galois = 32'd1;
+    rot_bad_cases(base, cases);
+  end else begin
+    base.desc = plain_desc(32'h0000_0102, 32'h0);
+    mul_bad_cases(base, cases);
+  end
 
   count = 0;
   foreach (cases[i]) begin
     int unsigned slot;
+    bad_case_t item;
     item = cases[i];
     item.desc.tag = 32'hBAD0_0000 + i;
     $display("[%0t] TB bad_param %0d: %s", $time, i, item.name);
@@ -648,7 +791,6 @@ task test_axi_error(string target, bit write);
   window_t window;
   check_word_t expected[$];
   longint unsigned lb;
-  longint unsigned ws_limbs;
   longint unsigned ws_base;
   bit [31:0] info;
   need_case();
@@ -657,12 +799,10 @@ task test_axi_error(string target, bit write);
   expected_output(desc, set, expected);
   lb = limb_bytes(set);
   ws_base = {32'(shadow_value(REG_WS_BASE_HI)), 32'(shadow_value(REG_WS_BASE_LO))} & ADDR_MASK;
-  ws_limbs = 4 * set.k + 3 * (set.l + set.k) + 3 * set.k + 3 * set.l + set.dnum * (set.l + set.alpha)
-               + 2 * set.alpha + 2 * set.l;
   if (target == "key") begin
-    if (desc.op[7:0] != OP_MUL_RELIN) fail("the first command of the case is not MUL_RELIN");
+    if (!uses_key(desc)) fail("the first command of the case reads no key");
     window.lo = desc.addr_key;
-    window.hi = desc.addr_key + 2 * set.dnum * (set.l + set.alpha) * lb;
+    window.hi = desc.addr_key + key_bytes(set);
   end else if (target == "a") begin
     window.lo = desc.addr_a;
     window.hi = desc.addr_a + 2 * set.l * lb;
@@ -671,7 +811,7 @@ task test_axi_error(string target, bit write);
     window.hi = desc.addr_out + out_bytes(desc, set);
   end else begin
     window.lo = ws_base;
-    window.hi = ws_base + ws_limbs * lb;
+    window.hi = ws_base + ws_limbs(set) * lb;
   end
   channel = "reads";
   if (write) channel = "writes";
@@ -739,6 +879,25 @@ task ws_region(string region, set_t set, output longint unsigned first,
   cp   = z + 3 * set.k;
   ext  = cp + 3 * set.l;
   accp = ext + set.dnum * (set.l + set.alpha);
+
+  // rotation engine: AC1, AC0, EXT, ACCP, CONV
+  if (ROTATION) begin
+    ext  = 2 * set.l;
+    accp = ext + set.dnum * (set.l + set.alpha);
+    if (region == "AC1") begin
+      first = 0;
+      poly_limbs = set.l;
+      polys = 1;
+    end else if (region == "ACCP") begin
+      first = accp;
+      poly_limbs = set.alpha;
+      polys = 2;
+    end else begin
+      fail({"no column-pass input region ", region, " on the rotation engine"});
+    end
+    return;
+  end
+
   if (region == "TEN") begin
     first = ten;
     poly_limbs = set.l + set.k;
@@ -761,9 +920,9 @@ task ws_region(string region, set_t set, output longint unsigned first,
 endtask
 
 // SLVERR on one workspace limb that only a column pass reads (SCALE_A reads
-// TEN, SCALE_B reads Z, MODUP reads c2' in CP, PCONV reads ACCP), so the
-// abort meets the converter while it streams tiles. A copy of the command
-// waits in the ring and must not start before RESUME.
+// TEN, SCALE_B reads Z, MODUP reads c2' in CP or sigma_g(c1) in AC1, PCONV
+// reads ACCP), so the abort meets the converter while it streams tiles. A
+// copy of the command waits in the ring and must not start before RESUME.
 task test_slverr_column();
   reg_step_t steps[$];
   desc_t desc;
@@ -787,7 +946,7 @@ task test_slverr_column();
   reg_override[REG_CMD_LOG2SIZE] = 2;
   program_case();
   first_command(desc, set);
-  if (desc.op[7:0] != OP_MUL_RELIN) fail("the first command of the case is not MUL_RELIN");
+  if (!uses_key(desc)) fail("the first command of the case does no key switching");
   expected_output(desc, set, expected);
 
   // the failing limb
@@ -1130,7 +1289,6 @@ task test_in_place();
   string target;
   longint unsigned lb;
   longint unsigned ws_base;
-  longint unsigned ws_limbs;
   longint unsigned addr;
   need_case();
   if (!$value$plusargs("in_place=%s", target)) target = "a";
@@ -1146,14 +1304,12 @@ task test_in_place();
   // the output must stay off the key, the workspace and the rings
   lb = limb_bytes(set);
   ws_base = {32'(shadow_value(REG_WS_BASE_HI)), 32'(shadow_value(REG_WS_BASE_LO))} & ADDR_MASK;
-  ws_limbs = 4 * set.k + 3 * (set.l + set.k) + 3 * set.k + 3 * set.l + set.dnum * (set.l + set.alpha)
-               + 2 * set.alpha + 2 * set.l;
   keep.lo = ws_base;
-  keep.hi = ws_base + ws_limbs * lb;
+  keep.hi = ws_base + ws_limbs(set) * lb;
   if (overlaps(out.lo, out.hi - out.lo, keep)) fail("in-place output reaches the workspace");
-  if (desc.op[7:0] == OP_MUL_RELIN) begin
+  if (uses_key(desc)) begin
     keep.lo = desc.addr_key;
-    keep.hi = desc.addr_key + 2 * set.dnum * (set.l + set.alpha) * lb;
+    keep.hi = desc.addr_key + key_bytes(set);
     if (overlaps(out.lo, out.hi - out.lo, keep)) fail("in-place output reaches the key");
   end
   if (overlaps(out.lo, out.hi - out.lo, u_mem.cmd_ring) ||

@@ -1,4 +1,4 @@
-// Top-level bench of sm_top: case runner and directed scenarios
+// Top-level bench of sm_top, or of sm_rot_top when SM_ROT_TOP is defined
 module tb_top
   import sm_tb_pkg::*;
 #(
@@ -13,6 +13,13 @@ module tb_top
   localparam int AXI_ID_W = 5;
   localparam longint unsigned ADDR_MASK = (64'd1 << AXI_ADDR_W) - 1;
 
+`ifdef SM_ROT_TOP
+  localparam bit ROTATION = 1'b1;
+`else
+  localparam bit ROTATION = 1'b0;
+`endif
+  localparam bit [31:0] EXPECTED_ID = ROTATION ? ROT_ID_VALUE : ID_VALUE;
+
   typedef struct {
     bit [31:0]       op;
     bit [31:0]       tag;
@@ -20,6 +27,7 @@ module tb_top
     longint unsigned addr_b;
     longint unsigned addr_key;
     longint unsigned addr_out;
+    bit [31:0]       galois;
   } desc_t;
 
   typedef struct {
@@ -90,7 +98,11 @@ module tb_top
   logic                    m_axi_rready;
   logic                    irq;
 
+`ifdef SM_ROT_TOP
+  sm_rot_top #(
+`else
   sm_top #(
+`endif
       .BUTTERFLIES(BUTTERFLIES),
       .LOGN_MAX(LOGN_MAX),
       .L_MAX(L_MAX),
@@ -385,6 +397,7 @@ module tb_top
       desc.addr_b = peek64(base + 16) & ADDR_MASK;
       desc.addr_key = peek64(base + 24) & ADDR_MASK;
       desc.addr_out = peek64(base + 32) & ADDR_MASK;
+      desc.galois = peek(base + 40);
       return desc;
     endfunction
 
@@ -402,6 +415,8 @@ module tb_top
       u_mem.poke(base + 28, desc.addr_key[63:32]);
       u_mem.poke(base + 32, desc.addr_out[31:0]);
       u_mem.poke(base + 36, desc.addr_out[63:32]);
+      // the multiply engine's copies keep bytes 40 to 63 zero, as they always did
+      if (ROTATION) u_mem.poke(base + 40, desc.galois);
     endfunction
 
     function set_t set_from_shadow(int unsigned index);
@@ -424,6 +439,22 @@ module tb_top
 
     function longint unsigned out_bytes(desc_t desc, set_t set);
       return longint'(desc.op[7:0] == OP_MUL ? 3 : 2) * set.l * limb_bytes(set);
+    endfunction
+
+    function longint unsigned key_bytes(set_t set);
+      return 2 * longint'(set.dnum) * (set.l + set.alpha) * limb_bytes(set);
+    endfunction
+
+    // MUL_RELIN and every rotation opcode read a key
+    function bit uses_key(desc_t desc);
+      if (ROTATION) return desc.op[7:0] inside {OP_ROTATE, OP_CONJ, OP_GALOIS};
+      return desc.op[7:0] == OP_MUL_RELIN;
+    endfunction
+
+    function longint unsigned ws_limbs(set_t set);
+      if (ROTATION) return 4 * set.l + set.dnum * (set.l + set.alpha) + 2 * set.alpha;
+      return 4 * set.k + 3 * (set.l + set.k) + 3 * set.k + 3 * set.l +
+          set.dnum * (set.l + set.alpha) + 2 * set.alpha + 2 * set.l;
     endfunction
 
     // ring state from the registers written so far
@@ -739,7 +770,7 @@ module tb_top
     endfunction
 
     // Runs ops.txt. With hoist set, a submit rings the doorbell once for
-    // itself and every later submit up to the next add or resume, so
+    // itself and every later submit up to the next add, resume or count, so
     // commands that do not wait for the host run back to back.
     task run_ops(bit hoist);
       string tokens[$];
@@ -764,7 +795,9 @@ module tb_top
             int j;
             for (j = i + 1; j < cs.ops.size(); j++) begin
               split(cs.ops[j], ahead);
-              if (ahead[0] == "add" || ahead[0] == "resume" || ahead[0] == "end") break;
+              if (ahead[0] == "add" || ahead[0] == "resume" || ahead[0] == "count" ||
+                  ahead[0] == "end")
+                break;
               // a call with an output argument is evaluated even behind a false &&
               if (ahead[0] == "submit") begin
                 if (!op_arg_hex(ahead, 1, a)) fail({"bad op: ", cs.ops[j]});
@@ -804,6 +837,22 @@ module tb_top
           add_limbs(a, b, c, int'(d), int'(e), int'(f));
         end else if (op == "resume") begin
           resume();
+        end else if (op == "count") begin
+          u_mem.clear_counters();
+        end else if (op == "ring_traffic") begin
+          // every burst since the last count was a descriptor fetch or a record write
+          if (!op_arg_dec(tokens, 1, a) || !op_arg_dec(tokens, 2, b)) fail({"bad op: ", cs.ops[i]});
+          if (u_mem.ar_count != a || u_mem.ar_cmd_count != a || u_mem.aw_count != b
+              || u_mem.aw_cpl_count != b)
+            fail($sformatf(
+                 "%0d reads (%0d descriptor fetches) and %0d writes (%0d records), expected %0d fetches and %0d records only",
+                 u_mem.ar_count,
+                 u_mem.ar_cmd_count,
+                 u_mem.aw_count,
+                 u_mem.aw_cpl_count,
+                 a,
+                 b
+                 ));
         end else if (op == "reg") begin
           // a host register write between steps, such as a ring moved while idle
           if (!op_arg_hex(tokens, 1, a) || !op_arg_hex(tokens, 2, b)) fail({"bad op: ", cs.ops[i]});
@@ -844,6 +893,7 @@ module tb_top
       timeout_cycles = 2000000;
       $display("TB build BUTTERFLIES %0d LOGN_MAX %0d L_MAX %0d AXI_DATA_W %0d seed %0d",
                BUTTERFLIES, LOGN_MAX, L_MAX, AXI_DATA_W, seed);
+      if (ROTATION) $display("TB device under test sm_rot_top");
       if (case_dir != "") load_case();
       else begin
         int unsigned words_log2;
@@ -898,7 +948,11 @@ module tb_top
 
 endmodule
 
+`ifdef SM_ROT_TOP
+bind sm_rot_top sm_tb_chk #(
+`else
 bind sm_top sm_tb_chk #(
+`endif
     .AXI_DATA_W(AXI_DATA_W),
     .AXI_ADDR_W(AXI_ADDR_W),
     .AXI_ID_W  (AXI_ID_W)

@@ -1,0 +1,2 @@
++define+SM_ROT_TOP
+-f dv/tb/tb.f
