@@ -10,7 +10,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from smmodel.batch import decode, rotate_slots  # noqa: E402
 from smmodel.bfv import decrypt  # noqa: E402
+from smmodel.galois import slot_rotation  # noqa: E402
 from smmodel.layout import ParamSet  # noqa: E402
 
 
@@ -52,9 +54,22 @@ def main():
         if wrong:
             print(f"FAIL {output['file']}: {wrong} of {ps.n} coefficients wrong")
             failed += 1
-        else:
-            print(f"PASS {output['file']}: noise budget {budget} bits")
-            passed += 1
+            continue
+
+        # a rotation result decodes to the input slots moved as g says
+        note = ""
+        if "rotation" in output:
+            g = output["rotation"]["g"]
+            expected = rotate_slots(output["rotation"]["slots_in"], g)
+            wrong = int(np.count_nonzero(decode(plain, ps.t) != expected))
+            step, swap = slot_rotation(g, ps.n)
+            note = f", g {g}: slots rotated left by {step}{' and rows swapped' if swap else ''}"
+            if wrong:
+                print(f"FAIL {output['file']}: {wrong} of {ps.n} slots wrong{note}")
+                failed += 1
+                continue
+        print(f"PASS {output['file']}: noise budget {budget} bits{note}")
+        passed += 1
 
     print(f"{passed} passed, {failed} failed")
     if passed + failed == 0:

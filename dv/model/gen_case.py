@@ -19,6 +19,16 @@ optionally share_b naming an earlier set whose B entries it reuses), and either
 plaintext "uniform", "binary", "bit" or "sparse") or "circuit" (depth, ands_per_level,
 inputs, encoding "bit" or "binary").
 
+A rotation spec (rot_*.json) has "engine": "rotation". Its sets take logn, l, dnum,
+primes and optionally t (65537), and the k_reg, t_reg and b_entry_reg values written
+to the set registers, which the rotation engine ignores. A command is ROTATE with
+"step", CONJ with an optional "word", GALOIS with "g", or any "opcode" with a "word".
+It may give a plaintext ("slots", or "small" coefficients, the default at l = 1) and
+"out_offset", the output's place in limbs from ADDR_A (0 is in place). A command that
+the engine must reject gets a doorbell of its own between "count" and "ring_traffic 1
+1", which checks that only its descriptor fetch and its record went to memory, and a
+"resume".
+
 In ops.txt, addresses and the submit tail are hex and every count is decimal. A
 "prime I P" line gives prime-table entry I (decimal) and its prime P (hex). An
 "add DST SRC1 SRC2 NLIMBS LOGN ENTRY0" line adds one polynomial: limb i (0 to
@@ -60,6 +70,10 @@ def main():
             failed |= not ok
     for command in builder.commands:
         ps = builder.sets[command["set"]]
+        if command.get("bad"):
+            print(f"command {command['index']}: opcode {command['opcode']} GALOIS word "
+                  f"{command['word']:#x}, BAD_PARAM")
+            continue
         count = butterflies(ps, command["opcode"])
         print(f"command {command['index']}: set {command['set']} N=2^{ps.logn} l={ps.l} "
               f"k={ps.k} dnum={ps.dnum} alpha={ps.alpha} butterflies {count} "

@@ -31,7 +31,7 @@ class SetView:
         self.q_primes = [self.entries[e][0] for e in self.q_entries]
         self.b_primes = [self.entries[e][0] for e in self.b_entries]
         self.p_primes = [self.entries[e][0] for e in self.p_entries]
-        self.blocks = [self._resolve(block) for block in blocks]
+        self.blocks = [None if block is None else self._resolve(block) for block in blocks]
 
     def _resolve(self, words):
         block = parse_block(words)
@@ -117,7 +117,15 @@ def execute(view, opcode, a, b, key=None, check=False):
         raise ValueError(f"bad opcode {opcode}")
     trace["CP"] = np.concatenate(cprime)
 
-    # key switching: ModUp of every digit of c2'
+    return key_switch(view, cprime[2], key, cprime[:2], trace, check), trace
+
+
+def key_switch(view, poly, key, base, trace, check=False):
+    """Hybrid key switching of poly (l, N) with key, added to the two polynomials of base."""
+    l, alpha = view.l, view.alpha
+    q_primes = view.q_primes
+
+    # ModUp of every digit
     qp_entries = view.q_entries + view.p_entries
     qp_primes = q_primes + view.p_primes
     qp_psis = view.psis(qp_entries)
@@ -125,7 +133,7 @@ def execute(view, opcode, a, b, key=None, check=False):
     for d in range(view.dnum):
         block = view.blocks[KIND_MODUP + d]
         first = view.q_entries.index(block["in_entries"][0])
-        digit = cprime[2][first:first + block["n"]]
+        digit = poly[first:first + block["n"]]
         extended.append(convert(view, KIND_MODUP, digit, "round", d))
     trace["EXT"] = np.concatenate(extended)
 
@@ -151,11 +159,11 @@ def execute(view, opcode, a, b, key=None, check=False):
         conv_q = convert(view, KIND_PCONV, shifted, "floor")
         converted.append(conv_q)
         difference = (acc[m][:l] + q_half + qcol - conv_q) % qcol
-        out.append((cprime[m] + difference * p_inv) % qcol)
+        out.append((base[m] + difference * p_inv) % qcol)
     trace["CONV"] = np.concatenate(converted)
     if check:
-        check_moddown(view, acc, cprime, out)
-    return np.stack(out), trace
+        check_moddown(view, acc, base, out)
+    return np.stack(out)
 
 
 def check_scale(view, tensor, scaled, cprime):
@@ -261,7 +269,14 @@ def relin_key(ps, secret, rng):
     primes = ps.q_primes + ps.p_primes
     psis = ps.psi_list(primes)
     s = small_to_rns(secret, primes)
-    s2 = poly_mul(s, s, primes, psis)
+    return switching_key(ps, secret, poly_mul(s, s, primes, psis), rng)
+
+
+def switching_key(ps, secret, source, rng):
+    """Key that switches from source (residues over q then P) to the secret."""
+    primes = ps.q_primes + ps.p_primes
+    psis = ps.psi_list(primes)
+    s = small_to_rns(secret, primes)
     q = ps.q
     key = np.zeros((ps.dnum, 2, len(primes), ps.n), dtype=np.uint64)
     for d in range(ps.dnum):
@@ -270,7 +285,7 @@ def relin_key(ps, secret, rng):
         factor = ps.big_p * pow(cofactor, -1, q_d) * cofactor
         a = uniform(rng, primes, ps.n)
         e = small_to_rns(small_error(rng, ps.n), primes)
-        body = _addmod(e, _mulmod(s2, column([factor % p for p in primes]), primes), primes)
+        body = _addmod(e, _mulmod(source, column([factor % p for p in primes]), primes), primes)
         key[d, 0] = _submod(body, poly_mul(a, s, primes, psis), primes)
         key[d, 1] = a
     return key

@@ -5,15 +5,19 @@ import os
 
 import numpy as np
 
+from . import rotation as rot
 from .arith import find_primes
+from .batch import PLAIN_T, decode, encode, rotate_slots
 from .bfv import (add_ciphertexts, decrypt, encrypt, plain_add, plain_mul, relin_key, ternary)
 from .engine import Machine
+from .galois import (OP_CONJ, OP_GALOIS, OP_ROTATE, automorphism, galois_element, galois_valid,
+                     step_word)
 from .layout import (DESCRIPTOR_BYTES, OPCODES, OP_MUL_RELIN, PAGE, PRIME_STRIDE,
                      RECORD_BYTES, REG_CMD_BASE_HI, REG_CMD_BASE_LO, REG_CMD_LOG2SIZE,
                      REG_CMD_TAIL, REG_CONST, REG_CPL_BASE_HI, REG_CPL_BASE_LO,
                      REG_CPL_LOG2SIZE, REG_CTRL, REG_IRQ_ENABLE, REG_PRIME, REG_SET,
-                     REG_WS_BASE_HI, REG_WS_BASE_LO, SET_STRIDE, ConstRam, ParamSet,
-                     butterflies, choose_k, descriptor_words, prime_entry_words,
+                     REG_WS_BASE_HI, REG_WS_BASE_LO, ROTATION_OPCODES, SET_STRIDE, ConstRam,
+                     ParamSet, butterflies, choose_k, descriptor_words, prime_entry_words,
                      record_check, workspace_bytes, workspace_limbs)
 
 CMD_BASE = 0x1000
@@ -39,12 +43,16 @@ class PrimePool:
         return primes
 
 
-def build_sets(specs):
+def build_sets(specs, rotation=False):
     """Allocate primes and prime-table entries for every set of the case."""
     pool = PrimePool()
     sets = []
     next_entry = 0
     for spec in specs:
+        if rotation:
+            ps, next_entry = rotation_set(spec, pool, next_entry)
+            sets.append(ps)
+            continue
         logn, l, dnum, t = spec["logn"], spec["l"], spec["dnum"], spec["t"]
         side = spec.get("primes", "high")
         alpha = -(-l // dnum)
@@ -71,6 +79,19 @@ def build_sets(specs):
     if next_entry > 32:
         raise ValueError(f"case needs {next_entry} prime-table entries")
     return sets
+
+
+def rotation_set(spec, pool, next_entry):
+    """A rotation set: q then P entries, no B base, t = 65537 unless given."""
+    logn, l, dnum = spec["logn"], spec["l"], spec["dnum"]
+    side = spec.get("primes", "high")
+    alpha = -(-l // dnum)
+    q_primes = pool.take(logn, side, l)
+    p_primes = pool.take(logn, side, alpha)
+    ps = ParamSet(logn, l, 0, dnum, spec.get("t", PLAIN_T), q_primes, [], p_primes,
+                  next_entry, 0, next_entry + l)
+    ps.check(rotation=True)
+    return ps, next_entry + l + alpha
 
 
 def table_image(sets):
@@ -140,11 +161,14 @@ class CaseBuilder:
         self.spec = spec
         self.seed = seed
         self.rng = np.random.default_rng(seed)
-        self.sets = build_sets(spec["sets"])
+        self.rotation = spec.get("engine") == "rotation"
+        self.sets = build_sets(spec["sets"], self.rotation)
         self.table = table_image(self.sets)
         self.ram = ConstRam()
         for ps in self.sets:
-            self.ram.add_set(ps)
+            # the rotation engine reads no LIFT, SCALE_A or SCALE_B block
+            unused = int(self.rng.integers(0, 1 << 32)) if self.rotation else 0
+            self.ram.add_set(ps, self.rotation, unused)
         self.cursor = DATA_BASE
         self.regions = []
         self.commands = []
@@ -156,6 +180,7 @@ class CaseBuilder:
         self.trace_workspace = trace_workspace
         self.secrets = [ternary(self.rng, ps.n) for ps in self.sets]
         self.keys = [None] * len(self.sets)
+        self.galois_keys = {}
 
     # memory allocation
 
@@ -222,6 +247,17 @@ class CaseBuilder:
 
     # images
 
+    def set_words(self, s):
+        """CFG, T and BASES of a set. A rotation set carries the k, t and B entry of its spec,
+        which the rotation engine must ignore."""
+        ps = self.sets[s]
+        if not self.rotation:
+            return ps.cfg_word(), ps.t, ps.bases_word()
+        spec = self.spec["sets"][s]
+        cfg = ps.cfg_word() | (spec.get("k_reg", 0) & 0xF) << 12
+        bases = ps.bases_word() | (spec.get("b_entry_reg", 0) & 0x1F) << 8
+        return cfg, spec.get("t_reg", ps.t) & 0x3FFFF, bases
+
     def register_writes(self, n_commands):
         writes = []
         for entry in sorted(self.table):
@@ -231,8 +267,8 @@ class CaseBuilder:
             writes.append((REG_CONST + 4 * index, value))
         for s, ps in enumerate(self.sets):
             base = REG_SET + SET_STRIDE * s
-            writes += [(base, ps.cfg_word()), (base + 4, ps.t), (base + 8, ps.bases_word()),
-                       (base + 12, ps.consts)]
+            cfg, t, bases = self.set_words(s)
+            writes += [(base, cfg), (base + 4, t), (base + 8, bases), (base + 12, ps.consts)]
         writes += [(REG_WS_BASE_LO, self.ws_base & 0xFFFFFFFF),
                    (REG_WS_BASE_HI, self.ws_base >> 32)]
         writes += [(REG_CMD_BASE_LO, CMD_BASE), (REG_CMD_BASE_HI, 0),
@@ -248,13 +284,14 @@ class CaseBuilder:
         assert n_commands < 1 << self.ring_log2
         assert (1 << self.ring_log2) * DESCRIPTOR_BYTES <= CPL_BASE - CMD_BASE
         assert (1 << self.ring_log2) * RECORD_BYTES <= DATA_BASE - CPL_BASE
-        self.ws_base = self.alloc(max(workspace_bytes(ps) for ps in self.sets))
+        self.ws_base = self.alloc(max_workspace(self))
         self.mem_end = self.cursor
         self.mem_words_log2 = max(16, (self.mem_end // 4 - 1).bit_length())
         for command in self.commands:
             words = descriptor_words(command["opcode"], command["set"], command["tag"],
                                      command["a"]["address"], command["b"]["address"],
-                                     command["key"], command["out"])
+                                     command["key"], command["out"], command.get("word", 0),
+                                     command.get("reserved"))
             self.regions.append((CMD_BASE + DESCRIPTOR_BYTES * command["index"],
                                  np.array(words, dtype=np.uint64)))
         self.regions.sort(key=lambda region: region[0])
@@ -262,7 +299,8 @@ class CaseBuilder:
     # running
 
     def start_machine(self):
-        machine = Machine(1 << self.mem_words_log2, trace_workspace=self.trace_workspace)
+        machine = Machine(1 << self.mem_words_log2, trace_workspace=self.trace_workspace,
+                          rotation=self.rotation)
         for address, values in self.regions:
             machine.write_words(address, values)
         self.initial_mem = machine.mem.copy()
@@ -271,7 +309,9 @@ class CaseBuilder:
         self.machine = machine
         self.submitted = 0
 
-    def submit(self, tail):
+    def submit(self, tail, count=False):
+        if count:
+            self.ops.append("count")
         self.ops.append(f"submit {tail:x}")
         self.ops.append(f"wait {tail}")
         self.machine.write_reg(REG_CMD_TAIL, tail)
@@ -334,6 +374,10 @@ def build(spec, seed=None, trace_workspace=False):
         build_circuit(builder, spec["circuit"])
         return builder
 
+    if builder.rotation:
+        build_rotation(builder)
+        return builder
+
     for entry in spec["commands"]:
         opcode = OPCODES[entry["op"]]
         s = entry.get("set", 0)
@@ -353,6 +397,112 @@ def build(spec, seed=None, trace_workspace=False):
         builder.dump(builder.result(command), command["polys"], f"out{command['index']}.hex")
     builder.ops.append("end")
     return builder
+
+
+def rotation_message(rng, kind, ps):
+    """A plaintext polynomial for the rotation engine.
+
+    "slots" draws uniform slot values. "small" draws coefficients from -8 to 8,
+    which l = 1 needs because q is then below t^2 and a full-range plaintext
+    would not decrypt.
+    """
+    if kind == "slots":
+        return encode(rng.integers(0, ps.t, size=ps.n, dtype=np.int64), ps.t)
+    if kind == "small":
+        return rng.integers(-8, 9, size=ps.n, dtype=np.int64)
+    raise ValueError(f"unknown rotation plaintext kind {kind!r}")
+
+
+def rotation_key_address(builder, s, g):
+    if (s, g) not in builder.galois_keys:
+        ps = builder.sets[s]
+        key = rot.galois_key(ps, builder.secrets[s], g, builder.rng)
+        builder.galois_keys[(s, g)] = builder.place(key)
+    return builder.galois_keys[(s, g)]
+
+
+def add_rotation_command(builder, entry):
+    """ROTATE (step), CONJ (word, ignored) or GALOIS (g), or any raw opcode with a word."""
+    s = entry.get("set", 0)
+    ps = builder.sets[s]
+    name = entry.get("op")
+    opcode = entry["opcode"] if "opcode" in entry else {**OPCODES, **ROTATION_OPCODES}[name]
+    if opcode == OP_ROTATE and "step" in entry:
+        word = step_word(entry["step"])
+    elif opcode == OP_GALOIS and "g" in entry:
+        word = entry["g"] & 0xFFFFFFFF
+    else:
+        word = entry.get("word", 0) & 0xFFFFFFFF
+    bad = opcode not in ROTATION_OPCODES.values() or not galois_valid(opcode, word, ps.n)
+    g = None if bad else galois_element(opcode, word, ps.n)
+
+    kind = entry.get("plaintext", "small" if ps.l == 1 else "slots")
+    message = rotation_message(builder.rng, kind, ps)
+    ct = encrypt(ps, builder.secrets[s], message, builder.rng)
+    plain = message % ps.t
+
+    # out_offset places ADDR_OUT that many limbs from ADDR_A (0 is in place)
+    lb = 4 * ps.n
+    offset = entry.get("out_offset")
+    if offset is None:
+        a_address = builder.place(ct)
+        out_address = builder.alloc(2 * ps.l * lb)
+    else:
+        base = builder.alloc((2 * ps.l + abs(offset)) * lb)
+        a_address = base + max(-offset, 0) * lb
+        builder.regions.append((a_address, ct.ravel().astype(np.uint64)))
+        out_address = a_address + offset * lb
+    key_address = 0 if bad else rotation_key_address(builder, s, g)
+
+    # ADDR_B and bytes 44 to 63 are ignored, so they carry garbage
+    addr_b = int(builder.rng.integers(0, 1 << 62))
+    reserved = [int(v) for v in builder.rng.integers(0, 1 << 32, size=5)]
+    index = len(builder.commands)
+    tag = TAG_BASE + (builder.seed & 0xFF) * 256 + index
+    command = dict(index=index, opcode=opcode, set=s, tag=tag, a=dict(address=a_address),
+                   b=dict(address=addr_b), key=key_address, out=out_address, polys=2,
+                   word=word, reserved=reserved, bad=bad, g=g, slots_in=decode(plain, ps.t),
+                   plain=None if bad else automorphism(plain, g, ps.t))
+    builder.commands.append(command)
+    return command
+
+
+def build_rotation(builder):
+    """Rotation commands, one doorbell per run of valid commands and one per failing command."""
+    for entry in builder.spec["commands"]:
+        add_rotation_command(builder, entry)
+    builder.finish_layout()
+    builder.start_machine()
+
+    commands = builder.commands
+    tail = 0
+    while tail < len(commands):
+        if commands[tail]["bad"]:
+            builder.submit(tail + 1, count=True)
+            builder.ops.append("ring_traffic 1 1")
+            builder.ops.append("resume")
+            builder.machine.resume()
+            tail += 1
+            continue
+        end = tail
+        while end < len(commands) and not commands[end]["bad"]:
+            end += 1
+        builder.submit(end)
+        tail = end
+
+    for command in commands:
+        if command["bad"]:
+            continue
+        builder.dump(builder.result(command), 2, f"out{command['index']}.hex")
+        builder.outputs[-1]["rotation"] = dict(
+            op=command["opcode"], word=command["word"], g=command["g"],
+            slots_in=[int(v) for v in command["slots_in"]])
+    builder.ops.append("end")
+
+
+def max_workspace(builder):
+    size = rot.workspace_bytes if builder.rotation else workspace_bytes
+    return max(size(ps) for ps in builder.sets)
 
 
 def build_circuit(builder, circuit):
@@ -440,7 +590,11 @@ def decrypt_outputs(builder):
         ps = builder.sets[output["set"]]
         words = builder.dumps[output["file"]].reshape(output["polys"], ps.l, ps.n)
         plain, budget = decrypt(ps, builder.secrets[output["set"]], words)
-        rows.append((output["file"], bool(np.array_equal(plain, output["plaintext"])), budget))
+        ok = bool(np.array_equal(plain, output["plaintext"]))
+        if "rotation" in output:
+            expected = rotate_slots(output["rotation"]["slots_in"], output["rotation"]["g"])
+            ok &= bool(np.array_equal(decode(plain, ps.t), expected))
+        rows.append((output["file"], ok, budget))
     return rows
 
 
@@ -448,9 +602,12 @@ def timeout_cycles(builder):
     """A generous watchdog: four times a serial estimate at four butterflies and 128-bit beats."""
     total = 0
     for command in builder.commands:
+        if command.get("bad"):
+            continue
         ps = builder.sets[command["set"]]
         limbs = 8 * ps.l + 2 * ps.dnum * (ps.l + ps.alpha) + command["polys"] * ps.l
-        limbs += 2 * sum(count for _, _, count in workspace_limbs(ps))
+        regions = rot.workspace_limbs(ps) if builder.rotation else workspace_limbs(ps)
+        limbs += 2 * sum(count for _, _, count in regions)
         total += butterflies(ps, command["opcode"]) // 4 + limbs * ps.n // 4
     return 4 * total + 200000
 
@@ -478,7 +635,7 @@ def write(builder, out_dir, name, model_dumps=False):
 
     ps = builder.sets[builder.commands[0]["set"]]
     total_butterflies = sum(butterflies(builder.sets[c["set"]], c["opcode"])
-                            for c in builder.commands)
+                            for c in builder.commands if not c.get("bad"))
     config = [
         ("logn", ps.logn), ("l", ps.l), ("k", ps.k), ("dnum", ps.dnum), ("t", ps.t),
         ("timeout_cycles", timeout_cycles(builder)),
@@ -491,16 +648,19 @@ def write(builder, out_dir, name, model_dumps=False):
         ("cmd_base_hex", f"{CMD_BASE:x}"), ("cpl_base_hex", f"{CPL_BASE:x}"),
         ("ring_log2size", builder.ring_log2),
         ("ws_base_hex", f"{builder.ws_base:x}"),
-        ("ws_bytes_hex", f"{max(workspace_bytes(p) for p in builder.sets):x}"),
+        ("ws_bytes_hex", f"{max_workspace(builder):x}"),
         ("const_words", len(builder.ram.words)),
     ]
     # every byte range the engine may write: records, outputs, workspace
     windows = [(CPL_BASE, CPL_BASE + (RECORD_BYTES << builder.ring_log2))]
     for command in builder.commands:
+        # a failing command may write nothing but its record
+        if command.get("bad"):
+            continue
         ps = builder.sets[command["set"]]
         size = 4 * command["polys"] * ps.l * ps.n
         windows.append((command["out"], command["out"] + size))
-    workspace = max(workspace_bytes(p) for p in builder.sets)
+    workspace = max_workspace(builder)
     windows.append((builder.ws_base, builder.ws_base + workspace))
     with open(path("case.cfg"), "w") as handle:
         handle.write("".join(f"{key} {value}\n" for key, value in config))
@@ -514,10 +674,14 @@ def write(builder, out_dir, name, model_dumps=False):
               for index, p in enumerate(builder.sets)],
         commands=[dict(index=c["index"], op=c["opcode"], set=c["set"], tag=c["tag"],
                        a_hex=f"{c['a']['address']:x}", b_hex=f"{c['b']['address']:x}",
-                       key_hex=f"{c['key']:x}", out_hex=f"{c['out']:x}")
+                       key_hex=f"{c['key']:x}", out_hex=f"{c['out']:x}",
+                       **(dict(galois_hex=f"{c['word']:x}", bad_param=c["bad"])
+                          if builder.rotation else {}))
                   for c in builder.commands],
         outputs=builder.outputs,
     )
+    if builder.rotation:
+        expect["engine"] = "rotation"
     if hasattr(builder, "circuit_levels"):
         expect["circuit_levels"] = builder.circuit_levels
     with open(path("expect.json"), "w") as handle:

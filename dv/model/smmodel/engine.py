@@ -3,6 +3,8 @@
 import numpy as np
 
 from .bfv import SetView, execute
+from .galois import OP_CONJ, OP_GALOIS, OP_ROTATE, galois_element, galois_valid
+from . import rotation as rot
 from .layout import (BLOCK_HEADER, CONST_WORDS, DESCRIPTOR_BYTES, ENTRIES, OP_MUL,
                      OP_MUL_RELIN, PAGE, PRIME_STRIDE, RECORD_BYTES, REG_CMD_BASE_HI,
                      REG_CMD_BASE_LO, REG_CMD_LOG2SIZE, REG_CMD_TAIL, REG_CONST,
@@ -21,11 +23,12 @@ class Machine:
     """Registers and a word memory; commands run when the tail is written.
 
     The first mem_words words are one array, and 4 KiB pages above them are
-    made on first write, so any AXI_ADDR_W-bit address can be used.
+    made on first write, so any AXI_ADDR_W-bit address can be used. With
+    rotation set it is the rotation engine, sm_rot_top.
     """
 
     def __init__(self, mem_words, logn_max=14, l_max=8, trace_workspace=False,
-                 addr_w=AXI_ADDR_W):
+                 addr_w=AXI_ADDR_W, rotation=False):
         self.mem = np.zeros(mem_words, dtype=np.uint32)
         self.pages = {}
         self.addr_mask = (1 << addr_w) - 1
@@ -39,6 +42,7 @@ class Machine:
         self.traces = []
         self.halted = False
         self.check_scale = True
+        self.rotation = rotation
 
     # registers
 
@@ -121,6 +125,9 @@ class Machine:
         tag = words[1]
         # address bits above AXI_ADDR_W are ignored
         addrs = [(words[2 + 2 * i] | words[3 + 2 * i] << 32) & self.addr_mask for i in range(4)]
+        if self.rotation:
+            self.step_rotation(index, opcode, pset, tag, addrs, words[10])
+            return
         view = self.validate(opcode, pset, addrs)
         if view is None:
             self.record(tag, index, STATUS_BAD_PARAM)
@@ -146,6 +153,25 @@ class Machine:
                 if name in trace:
                     placed[name] = (workspace + first * lb, trace[name].ravel())
             self.traces.append(placed)
+        self.record(tag, index, STATUS_DONE)
+
+    def step_rotation(self, index, opcode, pset, tag, addrs, word):
+        view = self.validate_rotation(opcode, pset, addrs, word)
+        if view is None:
+            self.record(tag, index, STATUS_BAD_PARAM)
+            return
+        l, n = view.l, view.n
+        g = galois_element(opcode, word, n)
+        ct = self.read_limbs(addrs[0], 2 * l, n).reshape(2, l, n)
+        width = l + view.alpha
+        key = self.read_limbs(addrs[2], 2 * view.dnum * width, n).reshape(view.dnum, 2, width, n)
+        result, trace = rot.rotate(view, g, ct, key, check=self.check_scale)
+        self.write_words(addrs[3], result)
+        if self.trace_workspace:
+            workspace = self.address(REG_WS_BASE_LO, REG_WS_BASE_HI)
+            self.traces.append({name: (workspace + first * 4 * n, trace[name].ravel())
+                                for name, first, count in rot.workspace_limbs(view)
+                                if name in trace})
         self.record(tag, index, STATUS_DONE)
 
     def record(self, tag, index, status):
@@ -200,3 +226,42 @@ class Machine:
             length = BLOCK_HEADER + 4 * n + n_out * (n + 1)
             blocks.append([self.const_word(start + i) for i in range(length)])
         return SetView(logn, l, k, dnum, t, q_entry, b_entry, p_entry, entry_words, blocks)
+
+    def validate_rotation(self, opcode, pset, addrs, word):
+        """The rotation engine's checks: no t, k or B run, ADDR_B unused, g or step in range."""
+        base = REG_SET + SET_STRIDE * pset
+        cfg = self.reg(base)
+        bases = self.reg(base + 8)
+        consts = self.reg(base + 12) & 0x1FFF
+        logn = cfg & 0x1F
+        l = (cfg >> 8) & 0xF
+        dnum = (cfg >> 16) & 0xF
+        q_entry = bases & 0x1F
+        p_entry = (bases >> 16) & 0x1F
+        if opcode not in (OP_ROTATE, OP_CONJ, OP_GALOIS) or not cfg >> 31:
+            return None
+        if not LOGN_MIN <= logn <= self.logn_max:
+            return None
+        if not 1 <= l <= self.l_max or not 1 <= dnum <= l:
+            return None
+        alpha = -(-l // dnum)
+        if q_entry + l > ENTRIES or p_entry + alpha > ENTRIES:
+            return None
+        if consts + 4 + dnum > CONST_WORDS:
+            return None
+        if any(address % PAGE for address in (addrs[0], addrs[2], addrs[3])):
+            return None
+        if not galois_valid(opcode, word, 1 << logn):
+            return None
+
+        # only the PCONV and MODUP directory words are read
+        entries = set(range(q_entry, q_entry + l)) | set(range(p_entry, p_entry + alpha))
+        entry_words = {e: self.entry_words(e) for e in entries}
+        blocks = [None, None, None]
+        for index in range(3, 4 + dnum):
+            start = self.const_word(consts + index)
+            header = self.const_word(start)
+            n, n_out = header & 0xFF, (header >> 8) & 0xFF
+            length = BLOCK_HEADER + 4 * n + n_out * (n + 1)
+            blocks.append([self.const_word(start + i) for i in range(length)])
+        return SetView(logn, l, 0, dnum, 0, q_entry, 0, p_entry, entry_words, blocks)

@@ -58,3 +58,22 @@ def automorphism_direct(limb, g, p):
         k = i * g % (2 * n)
         out[k % n] = int(value) % p if k < n else (p - int(value)) % p
     return out
+
+
+def step_word(step):
+    """A signed ROTATE step as the 32-bit GALOIS word."""
+    return step & 0xFFFFFFFF
+
+
+def slot_rotation(g, n):
+    """(s, swap) with g = 5^s or -5^s mod 2N: sigma_g rotates both slot rows left by s, then swaps them if swap."""
+    if g % 2 == 0 or not 0 < g < 2 * n:
+        raise ValueError(f"{g} is not a Galois element at N = {n}")
+    power = 1
+    for s in range(n // 2):
+        if power == g:
+            return s, False
+        if power == 2 * n - g:
+            return s, True
+        power = power * 5 % (2 * n)
+    raise ValueError(f"{g} is not a power of 5 up to sign mod {2 * n}")

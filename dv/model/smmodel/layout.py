@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 from math import prod
 
 from .arith import MASK32, barrett_mu, find_psi
+from .galois import OP_CONJ, OP_GALOIS, OP_ROTATE
 from .rns import alpha_of, conv_constants, digits, scale_constants
 
 # register offsets
@@ -35,6 +36,7 @@ CONV_OUT_MAX = 17
 OP_MUL = 1
 OP_MUL_RELIN = 2
 OPCODES = {"MUL": OP_MUL, "MUL_RELIN": OP_MUL_RELIN}
+ROTATION_OPCODES = {"ROTATE": OP_ROTATE, "CONJ": OP_CONJ, "GALOIS": OP_GALOIS}
 
 DESCRIPTOR_BYTES = 64
 RECORD_BYTES = 32
@@ -120,12 +122,20 @@ class ParamSet:
     def p_entries(self):
         return list(range(self.p_entry, self.p_entry + self.alpha))
 
-    def check(self):
+    def check(self, rotation=False):
         """Raise if the set breaks a rule of the engine or of the host."""
         primes = self.q_primes + self.b_primes + self.p_primes
         assert len(set(primes)) == len(primes), "primes of a set must be distinct"
         assert 12 <= self.logn <= 14, "log2 N out of range"
         assert 1 <= self.l <= 8 and 1 <= self.dnum <= self.l
+        if rotation:
+            # no B base, and t only matters to the slots
+            assert self.k == 0 and self.t % (2 * self.n) == 1, "t must be 1 mod 2N"
+            for first, count in [(self.q_entry, self.l), (self.p_entry, self.alpha)]:
+                assert first + count <= ENTRIES, "entry run passes entry 31"
+            for p in primes:
+                assert (1 << 30) < p < (1 << 31) and p % (2 * self.n) == 1
+            return
         assert 1 <= self.k <= 10
         assert 2 <= self.t <= (1 << 17) + 1
         assert self.l + self.k + self.alpha <= ENTRIES
@@ -234,17 +244,33 @@ def set_blocks(ps):
     return blocks
 
 
+def rotation_blocks(ps):
+    """The blocks that the rotation engine reads, by directory word: PCONV, then MODUP d."""
+    pq_primes = ps.q_primes + ps.p_primes
+    pq_entries = ps.q_entries + ps.p_entries
+    blocks = [None, None, None,
+              conv_block(ps.p_primes, ps.q_primes, KIND_PCONV, ps.p_entries, ps.q_entries)]
+    for d in range(ps.dnum):
+        blocks.append(conv_block(ps.digit_primes(d), pq_primes, KIND_MODUP,
+                                 ps.digit_entries(d), pq_entries))
+    return blocks
+
+
 class ConstRam:
     """Constant RAM image built set by set: directory, then the set's blocks."""
 
     def __init__(self):
         self.words = []
 
-    def add_set(self, ps):
-        blocks = set_blocks(ps)
+    def add_set(self, ps, rotation=False, unused_word=0):
+        """A rotation set gets unused_word in the LIFT, SCALE_A and SCALE_B directory words."""
+        blocks = rotation_blocks(ps) if rotation else set_blocks(ps)
         directory = len(self.words)
         self.words.extend([0] * (4 + ps.dnum))
         for index, block in enumerate(blocks):
+            if block is None:
+                self.words[directory + index] = unused_word
+                continue
             self.words[directory + index] = len(self.words)
             self.words.extend(block)
         if len(self.words) > CONST_WORDS:
@@ -272,12 +298,13 @@ def workspace_bytes(ps):
     return (first + count) * 4 * ps.n
 
 
-def descriptor_words(opcode, pset, tag, addr_a, addr_b, addr_key, addr_out):
-    """The sixteen words of a command descriptor."""
+def descriptor_words(opcode, pset, tag, addr_a, addr_b, addr_key, addr_out, galois=0,
+                     reserved=None):
+    """The sixteen words of a command descriptor; reserved fills words 11 to 15."""
     words = [opcode | pset << 8, tag]
     for address in (addr_a, addr_b, addr_key, addr_out):
         words += [address & MASK32, address >> 32]
-    words += [0] * 6
+    words += [galois & MASK32] + list(reserved or [0] * 5)
     return words
 
 
@@ -291,6 +318,8 @@ def record_check(tag, index, status=0):
 def butterflies(ps, opcode):
     """Radix-2 butterflies of one command."""
     per_transform = (ps.n // 2) * ps.logn
+    if opcode in ROTATION_OPCODES.values():
+        return (3 * ps.dnum + 2) * (ps.l + ps.alpha) * per_transform
     transforms = 7 * (ps.l + ps.k)
     if opcode == OP_MUL_RELIN:
         transforms += (3 * ps.dnum + 2) * (ps.l + ps.alpha)
