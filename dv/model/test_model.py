@@ -12,7 +12,7 @@ import pytest
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
-from smmodel import arith, bfv, case, layout, rns  # noqa: E402
+from smmodel import arith, batch, bfv, case, galois, layout, rns, rotation  # noqa: E402
 from smmodel.engine import Machine  # noqa: E402
 
 BAND = 2.0 ** -50
@@ -460,7 +460,11 @@ def replay(directory):
     lines = [line.split() for line in open(os.path.join(directory, "case.cfg"))]
     config = {fields[0]: fields[1] for fields in lines}
     windows = [(int(f[1], 16), int(f[2], 16)) for f in lines if f[0] == "wr_window_hex"]
-    machine = Machine(1 << int(config["mem_words_log2"]))
+    with open(os.path.join(directory, "expect.json")) as handle:
+        engine = json.load(handle).get("engine")
+    machine = Machine(1 << int(config["mem_words_log2"]), rotation=engine == "rotation")
+    cpl_low = int(config["cpl_base_hex"], 16)
+    cpl_high = cpl_low + layout.RECORD_BYTES * (1 << int(config["ring_log2size"]))
     address = 0
     for line in open(os.path.join(directory, "mem.hex")):
         if line.startswith("@"):
@@ -473,9 +477,18 @@ def replay(directory):
         machine.write_reg(int(offset, 16), int(value, 16))
     primes = {}
     checked = 0
+    counted = None
     for line in open(os.path.join(directory, "ops.txt")):
         fields = line.split()
-        if fields[0] == "submit":
+        if fields[0] == "count":
+            counted = (machine.mem.copy(), machine.records)
+        elif fields[0] == "ring_traffic":
+            # the model has no bursts to count, so only the records may have changed memory
+            before, records = counted
+            changed = np.nonzero(machine.mem != before)[0] * 4
+            assert all(cpl_low <= word < cpl_high for word in changed)
+            assert machine.records - records == int(fields[2])
+        elif fields[0] == "submit":
             machine.write_reg(layout.REG_CMD_TAIL, int(fields[1], 16))
         elif fields[0] == "wait":
             assert machine.records == int(fields[1])
@@ -490,6 +503,8 @@ def replay(directory):
                 x = machine.read_words(src1 + 4 * n * i, n)
                 y = machine.read_words(src2 + 4 * n * i, n)
                 machine.write_words(dst + 4 * n * i, (x + y) % p)
+        elif fields[0] == "resume":
+            machine.resume()
         elif fields[0] == "check":
             for word, data, mask in load_check(os.path.join(directory, fields[1])):
                 assert int(machine.mem[word]) & mask == data & mask, f"{fields[1]} word {word:x}"
@@ -598,11 +613,289 @@ def test_circuit_case(tmp_path):
 def test_case_specs_are_valid(path):
     with open(os.path.join(HERE, "..", "tests", "cases", path)) as handle:
         spec = json.load(handle)
-    sets = case.build_sets(spec["sets"])
+    rotating = spec.get("engine") == "rotation"
+    assert rotating == path.startswith("rot_")
+    sets = case.build_sets(spec["sets"], rotating)
     for ps in sets:
-        ps.check()
+        ps.check(rotation=rotating)
     ram = layout.ConstRam()
     for ps in sets:
-        ram.add_set(ps)
+        ram.add_set(ps, rotating)
     assert len(ram.words) <= layout.CONST_WORDS
     case.table_image(sets)
+
+
+# rotation engine
+
+def rotation_set(logn, l, dnum, side="high"):
+    pool = arith.find_primes(logn, l + rns.alpha_of(l, dnum), side)
+    alpha = rns.alpha_of(l, dnum)
+    ps = layout.ParamSet(logn, l, 0, dnum, batch.PLAIN_T, pool[:l], [], pool[l:l + alpha],
+                         0, 0, l)
+    ps.check(rotation=True)
+    return ps
+
+
+def rotated_rows(slots, step, swap):
+    """Rows rotated left by step with plain loops, then swapped if swap."""
+    half = len(slots) // 2
+    rows = [[int(slots[row * half + (i + step) % half]) for i in range(half)] for row in (0, 1)]
+    if swap:
+        rows = rows[::-1]
+    return np.array(rows[0] + rows[1], dtype=np.int64)
+
+
+def test_automorphism_against_substitution():
+    rng = np.random.default_rng(31)
+    p = arith.find_primes(5, 1)[0]
+    limb = rng.integers(0, p, size=32, dtype=np.uint64)
+    limb[3] = 0
+    for g in range(1, 64, 2):
+        assert list(galois.automorphism(limb, g, p)) == galois.automorphism_direct(limb, g, p)
+    p = arith.find_primes(12, 1)[0]
+    limb = rng.integers(0, p, size=4096, dtype=np.uint64)
+    for g in (1, 3, 5, 8191, pow(5, 2047, 8192), 4097):
+        assert list(galois.automorphism(limb, g, p)) == galois.automorphism_direct(limb, g, p)
+
+    # sigma_g sigma_h = sigma_gh, and the example of the specification at N = 8
+    assert np.array_equal(galois.automorphism(galois.automorphism(limb, 5, p), 3, p),
+                          galois.automorphism(limb, 15, p))
+    a = np.arange(1, 9, dtype=np.uint64)
+    assert galois.galois_inverse(3, 8) == 11
+    assert int(galois.automorphism(a, 3, 97)[1]) == 97 - 4
+
+
+@pytest.mark.parametrize("logn", [12, 13, 14])
+def test_galois_elements_of_steps(logn):
+    n = 1 << logn
+    rotate, conj, free = galois.OP_ROTATE, galois.OP_CONJ, galois.OP_GALOIS
+    expected = {0: 1, 1: 5, -1: pow(5, n // 2 - 1, 2 * n), n // 2 - 1: pow(5, n // 2 - 1, 2 * n),
+                -(n // 2 - 1): 5}
+    for step, g in expected.items():
+        word = galois.step_word(step)
+        assert galois.galois_valid(rotate, word, n)
+        assert galois.galois_element(rotate, word, n) == g
+        h = galois.galois_inverse(g, n)
+        assert g * h % (2 * n) == 1
+        assert galois.slot_rotation(g, n) == (step % (n // 2), False)
+    assert galois.galois_element(conj, 0x1234, n) == 2 * n - 1
+    assert galois.slot_rotation(2 * n - 1, n) == (0, True)
+    assert galois.galois_inverse(2 * n - 1, n) == 2 * n - 1
+    # 5 has order N/2 modulo 2N
+    assert pow(5, n // 2, 2 * n) == 1 and pow(5, n // 4, 2 * n) != 1
+
+    for word in (n // 2, galois.step_word(-(n // 2)), 0x7FFFFFFF, 0x80000000):
+        assert not galois.galois_valid(rotate, word, n)
+    for g in (0, 2, 2 * n - 2, 2 * n, 2 * n + 1, 0xFFFFFFFF):
+        assert not galois.galois_valid(free, g, n)
+    for g in (1, 3, 2 * n - 1):
+        assert galois.galois_valid(free, g, n) and galois.galois_element(free, g, n) == g
+    for opcode in (0, 1, 2, 6):
+        assert not galois.galois_valid(opcode, 1, n)
+
+
+@pytest.mark.parametrize("logn", [4, 12])
+def test_batch_encode_decode(logn):
+    n = 1 << logn
+    t = batch.PLAIN_T
+    rng = np.random.default_rng(logn)
+    slots = rng.integers(0, t, size=n, dtype=np.int64)
+    poly = batch.encode(slots)
+    assert np.array_equal(batch.decode(poly), slots)
+    assert poly.min() >= 0 and poly.max() < t
+
+    # slots are values at psi^(5^i) and psi^(-5^i), psi the primitive 2N-th root of the model
+    psi = batch.plain_psi(t, logn)
+    assert pow(psi, n, t) == t - 1
+    for i in sorted({0, 1, 2, n // 4, n // 2 - 1}):
+        for row, sign in ((0, 1), (1, -1)):
+            x = pow(psi, sign * pow(5, i, 2 * n) % (2 * n), t)
+            value = 0
+            for coefficient in poly[::-1]:
+                value = (value * x + int(coefficient)) % t
+            assert value == slots[row * n // 2 + i]
+
+    # a negacyclic product multiplies slot by slot
+    other = rng.integers(0, t, size=n, dtype=np.int64)
+    product = bfv.plain_mul(poly, batch.encode(other), t)
+    assert np.array_equal(batch.decode(product), slots * other % t)
+
+
+@pytest.mark.parametrize("logn", [4, 12])
+def test_rotation_direction_on_slots(logn):
+    n = 1 << logn
+    t = batch.PLAIN_T
+    rng = np.random.default_rng(7 + logn)
+    slots = rng.integers(0, t, size=n, dtype=np.int64)
+    poly = batch.encode(slots)
+    for step in (0, 1, -1, 3, n // 2 - 1, -(n // 2 - 1)):
+        g = galois.galois_element(galois.OP_ROTATE, galois.step_word(step), n)
+        moved = batch.decode(galois.automorphism(poly, g, t))
+        assert np.array_equal(moved, rotated_rows(slots, step % (n // 2), False))
+        assert np.array_equal(moved, batch.rotate_slots(slots, g))
+    moved = batch.decode(galois.automorphism(poly, 2 * n - 1, t))
+    assert np.array_equal(moved, rotated_rows(slots, 0, True))
+    g = 2 * n - pow(5, 3, 2 * n)
+    assert np.array_equal(batch.decode(galois.automorphism(poly, g, t)), rotated_rows(slots, 3, True))
+
+
+def test_galois_key_identity():
+    """key0 + key1 s equals e + P T_d sigma_g(s) with a small error."""
+    ps = rotation_set(12, 4, 3)
+    rng = np.random.default_rng(23)
+    secret = bfv.ternary(rng, ps.n)
+    g = 5
+    key = rotation.galois_key(ps, secret, g, rng)
+    primes = ps.q_primes + ps.p_primes
+    psis = ps.psi_list(primes)
+    s = rns.small_to_rns(secret, primes)
+    # the ternary secret moved by substitution mod 3, taken back to -1, 0 and 1
+    moved = np.array(galois.automorphism_direct(list(secret % 3), g, 3), dtype=np.int64)
+    moved = rns.small_to_rns(np.where(moved == 2, -1, moved), primes)
+    modulus = prod(primes)
+    for d in range(ps.dnum):
+        q_d = prod(ps.digit_primes(d))
+        cofactor = ps.q // q_d
+        factor = ps.big_p * pow(cofactor, -1, q_d) * cofactor
+        total = (key[d, 0] + bfv.poly_mul(key[d, 1], s, primes, psis)) % arith.column(primes)
+        target = moved * arith.column([factor % p for p in primes]) % arith.column(primes)
+        error = (total + arith.column(primes) - target) % arith.column(primes)
+        values = rns.centered(rns.to_int(error, primes), modulus)
+        assert max(abs(int(v)) for v in values) <= bfv.ERROR_ETA
+
+
+@pytest.mark.parametrize("l,dnum,side", [(1, 1, "high"), (2, 2, "low"), (3, 2, "high"),
+                                         (8, 5, "low")])
+def test_rotation_key_switching_decrypts(l, dnum, side):
+    ps = rotation_set(12, l, dnum, side)
+    n, t = ps.n, ps.t
+    rng = np.random.default_rng(100 + 10 * l + dnum)
+    secret = bfv.ternary(rng, n)
+    # q is below t^2 at l = 1, where only small coefficients decrypt
+    if l == 1:
+        poly = rng.integers(-8, 9, size=n, dtype=np.int64)
+    else:
+        poly = batch.encode(rng.integers(0, t, size=n, dtype=np.int64))
+    slots = batch.decode(poly % t)
+    ct = bfv.encrypt(ps, secret, poly, rng)
+    view = rotation.rotation_view(ps)
+    for opcode, word in ((galois.OP_ROTATE, 1), (galois.OP_ROTATE, galois.step_word(-1)),
+                         (galois.OP_CONJ, 0), (galois.OP_GALOIS, 1)):
+        g = galois.galois_element(opcode, word, n)
+        key = rotation.galois_key(ps, secret, g, rng)
+        out, trace = rotation.rotate(view, g, ct, key, check=True)
+        assert out.shape == (2, l, n)
+        assert all(int(out[0, i].max()) < p and int(out[1, i].max()) < p
+                   for i, p in enumerate(ps.q_primes))
+        plain, budget = bfv.decrypt(ps, secret, out)
+        assert budget > 0
+        assert np.array_equal(plain, galois.automorphism(poly % t, g, t))
+        step, swap = galois.slot_rotation(g, n)
+        assert np.array_equal(batch.decode(plain), rotated_rows(slots, step, swap))
+        assert set(trace) == {"AC1", "AC0", "EXT", "ACCP", "CONV"}
+
+
+def test_rotation_workspace_and_butterflies():
+    ps = rotation_set(14, 8, 2)
+    assert [r[2] for r in rotation.workspace_limbs(ps)] == [8, 8, 24, 8, 16]
+    assert rotation.workspace_bytes(ps) == (4 * 8 + 2 * 12 + 2 * 4) * 4 * (1 << 14)
+    count = layout.butterflies(ps, galois.OP_ROTATE)
+    assert count == 96 * (1 << 13) * 14 and -(-count // 16) == 688128
+
+
+ROT_CASE = {
+    "engine": "rotation", "seed": 5,
+    "sets": [{"logn": 12, "l": 2, "dnum": 2, "primes": "low", "t_reg": 1, "k_reg": 15,
+              "b_entry_reg": 31},
+             {"logn": 12, "l": 1, "dnum": 1, "primes": "high"}],
+    "commands": [{"op": "ROTATE", "step": 1}, {"op": "CONJ", "word": 6, "set": 1},
+                 {"op": "GALOIS", "g": 8190}, {"op": "ROTATE", "step": -1, "out_offset": 1},
+                 {"op": "MUL_RELIN"}, {"op": "ROTATE", "step": -2047, "set": 1, "out_offset": 0},
+                 {"op": "ROTATE", "step": 2048}],
+}
+
+
+def test_rotation_case_files_replay(tmp_path):
+    builder = case.build(ROT_CASE)
+    case.write(builder, str(tmp_path), "rot_small")
+    assert [c["bad"] for c in builder.commands] == [False, False, True, False, True, False, True]
+    assert all(ok for _, ok, _ in case.decrypt_outputs(builder))
+    ops = (tmp_path / "ops.txt").read_text().split("\n")
+    assert ops.count("ring_traffic 1 1") == 3 and ops.count("resume") == 3
+
+    # descriptors carry the GALOIS word at bytes 40-43
+    for command in builder.commands:
+        base = case.CMD_BASE + layout.DESCRIPTOR_BYTES * command["index"]
+        assert int(builder.machine.read_words(base + 40, 1)[0]) == command["word"]
+    assert builder.commands[0]["word"] == 1
+    assert builder.commands[6]["word"] == 2048
+
+    # every failing command has a BAD_PARAM record and nothing of its output written
+    for command in builder.commands:
+        record = builder.machine.read_words(case.CPL_BASE + 32 * command["index"], 2)
+        assert int(record[1]) >> 16 == (2 if command["bad"] else 0)
+        if command["bad"]:
+            assert not builder.machine.read_words(command["out"], 2 * 4096).any()
+
+    checked = replay(str(tmp_path))
+    assert checked > 4 * 2 * 4096
+    result = decrypt_check(str(tmp_path))
+    assert result.returncode == 0 and "4 passed, 0 failed" in result.stdout, result.stdout
+    assert "slots rotated left by 1" in result.stdout
+    assert "rows swapped" in result.stdout
+
+    # a result rotated the wrong way round must fail on its slots
+    expect = json.loads((tmp_path / "expect.json").read_text())
+    for output in expect["outputs"]:
+        if output["file"] == "out0.hex":
+            output["rotation"]["g"] = galois.galois_element(galois.OP_ROTATE,
+                                                            galois.step_word(-1), 4096)
+    (tmp_path / "expect.json").write_text(json.dumps(expect))
+    result = decrypt_check(str(tmp_path))
+    assert result.returncode == 1 and "FAIL out0.hex" in result.stdout and "slots wrong" in result.stdout
+
+
+def test_rotation_validation():
+    """The machine's rotation checks: t, k, the B run and ADDR_B are not checked."""
+    builder = case.build(ROT_CASE)
+    first = builder.commands[0]
+
+    def run(opcode=None, word=None, cfg_mask=0, cfg_or=0, addr=None, bases=None):
+        machine = Machine(1 << builder.mem_words_log2, rotation=True)
+        for address, values in builder.regions:
+            machine.write_words(address, values)
+        for offset, value in builder.register_writes(1):
+            if offset == layout.REG_SET:
+                value = (value & ~cfg_mask) | cfg_or
+            if offset == layout.REG_SET + 8 and bases is not None:
+                value = bases
+            machine.write_reg(offset, value)
+        words = [int(w) for w in machine.read_words(case.CMD_BASE, 16)]
+        if opcode is not None:
+            words[0] = opcode | words[0] & ~0xFF
+        if word is not None:
+            words[10] = word
+        if addr is not None:
+            index, value = addr
+            words[index] = value
+        machine.write_words(case.CMD_BASE, words)
+        machine.write_reg(layout.REG_CMD_TAIL, 1)
+        return (int(machine.read_words(case.CPL_BASE + 4, 1)[0]) >> 16) & 0xFF
+
+    assert run() == 0
+    assert run(addr=(4, 0x123)) == 0 and run(addr=(5, 0xFFFFFFFF)) == 0
+    assert run(cfg_mask=0xF000, cfg_or=0x0000) == 0
+    assert run(bases=first["set"] | 31 << 8 | 2 << 16) == 0
+    for opcode in (0, 1, 2, 6, 0x83):
+        assert run(opcode=opcode) == 2
+    for word in (2048, galois.step_word(-2048), 0x80000000):
+        assert run(word=word) == 2
+    assert run(opcode=galois.OP_GALOIS, word=4) == 2
+    assert run(opcode=galois.OP_GALOIS, word=8193) == 2
+    assert run(opcode=galois.OP_GALOIS, word=8191) == 0
+    assert run(opcode=galois.OP_CONJ, word=8) == 0
+    assert run(cfg_mask=1 << 31) == 2
+    assert run(addr=(2, first["a"]["address"] + 0x800)) == 2
+    assert run(addr=(6, first["key"] + 4)) == 2
+    assert run(addr=(8, first["out"] + 0x100)) == 2
+    assert run(bases=31 | 2 << 16) == 2
