@@ -41,6 +41,17 @@ t. sigma_g with ``g = 5^s mod 2N`` therefore rotates both rows left by s:
 after it, slot i of a row holds what slot ``(i + s) mod N/2`` of the same row
 held. ``g = 2N - 1`` swaps the two rows.
 
+The model takes ``psi = 3^((t - 1) / 2N) mod t``, since 3 is the smallest
+primitive root of 65,537. At N = 8 this gives psi = 64, and the plaintext X
+has the slots (64, 49153, 65473, 16384) in row 0 and (64513, 4, 1024, 65533)
+in row 1. ROTATE by 1 (g = 5) turns X into X^5, whose row 0 is
+(49153, 65473, 16384, 64).
+
+Every odd g equals ``5^s`` or ``-5^s mod 2N`` for exactly one s below N/2. The
+first rotates both rows left by s, and the second rotates them and then swaps
+them. For example g = 3 at N = 8 is ``-5^3 mod 16``, a rotation by 3 with the
+rows swapped.
+
 Commands
 --------
 
@@ -52,6 +63,10 @@ ROTATE   3      ``g = 5^s mod 2N`` for the signed step s, with a negative s take
 CONJ     4      ``g = 2N - 1``
 GALOIS   5      g as given by the host
 ======== ====== ==================================================================
+
+For example the step -1 is written as 0xFFFFFFFF. At N = 2^12 it gives
+``g = 5^2047 mod 8192 = 3277``, which rotates left by 2047, that is right by
+one, and its inverse is h = 5.
 
 The multiply opcodes 1 and 2 are invalid on this engine, and 3 to 5 are
 invalid on the multiply engine. An invalid opcode ends the command with
@@ -114,7 +129,7 @@ Region    Limbs                     Content
 ========= ========================= ============================================
 
 The workspace size is ``(4 l + dnum (l + alpha) + 2 alpha) LB`` bytes, with
-``LB = 4 N``.
+``LB = 4 N``. At N = 2^12, l = 8 and dnum = 2 it holds 64 limbs, or 1 MiB.
 
 The output may overlap ``ADDR_A`` in any way, including the in-place case.
 Every limb of the input is read, and its automorphism stored in ``AC1`` or
