@@ -16,8 +16,9 @@ FILE_LISTS = ["rtl/sm_rot_top.f", "rtl/sm_chk.f", "dv/tb/tb_rot.f"]
 PATTERNS = ("rtl/**/*.v", "rtl/**/*.vh", "rtl/**/*.sv", "dv/tb/*.sv", "dv/tb/*.svh", "dv/tb/*.f")
 ROT_BUILDS = ["default", "narrow", "small", "mid"]
 
-# Runs that only the long regression needs. The marker is registered in
-# conftest.py, and pytest only warns about it where it is not.
+# Runs that only the long regression needs. The marker belongs in conftest.py,
+# because a test module cannot register one, and where it is missing pytest
+# warns but still selects by it.
 REGRESS = pytest.mark.regress
 
 KEY_LINE = re.compile(r"error on read burst (\d+) of the key window .*, (\d+) in the clean copy")

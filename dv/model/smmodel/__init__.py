@@ -1,4 +1,4 @@
-"""Reference model of the Sulmona-FHE multiply-and-relinearize engine."""
+"""Reference model of the Sulmona-FHE multiply-and-relinearize and rotation engines."""
 
 from .arith import barrett_mu, barrett_mul, find_primes, find_psi, ntt_forward, ntt_inverse
 from .layout import butterflies, conv_block
