@@ -10,7 +10,7 @@ from .arith import find_primes
 from .batch import PLAIN_T, decode, encode, rotate_slots
 from .bfv import (add_ciphertexts, decrypt, encrypt, plain_add, plain_mul, relin_key, ternary)
 from .engine import Machine
-from .galois import (OP_CONJ, OP_GALOIS, OP_ROTATE, automorphism, galois_element, galois_valid,
+from .galois import (OP_GALOIS, OP_ROTATE, automorphism, galois_element, galois_valid,
                      step_word)
 from .layout import (DESCRIPTOR_BYTES, OPCODES, OP_MUL_RELIN, PAGE, PRIME_STRIDE,
                      RECORD_BYTES, REG_CMD_BASE_HI, REG_CMD_BASE_LO, REG_CMD_LOG2SIZE,
