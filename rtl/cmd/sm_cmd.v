@@ -413,6 +413,8 @@ module sm_cmd #(
         RD_DECODE: begin
           if (rd_ram && !locked) begin
             rd_state_reg <= RD_RAM;
+          end else if (rd_prime) begin
+            rd_state_reg <= RD_RAM_DATA;
           end else begin
             rd_state_reg <= RD_RESP;
           end
@@ -442,14 +444,12 @@ module sm_cmd #(
         rd_data_reg <= csr_rdata;
       end else if (rd_set) begin
         rd_data_reg <= host_set_rdata;
-      end else if (rd_prime) begin
-        rd_data_reg <= host_prime_rdata;
       end else begin
         rd_data_reg <= 32'd0;
       end
     end
     if (rd_state_reg == RD_RAM_DATA) begin
-      rd_data_reg <= host_ram_rdata;
+      rd_data_reg <= rd_prime ? host_prime_rdata : host_ram_rdata;
     end
   end
 

@@ -63,6 +63,7 @@ module sm_cmd_chk #(
     input        locked,
     input        host_set_we,
     input        host_prime_we,
+    input        prime_wr_valid,
     input [ 3:0] ring_state,
     input        active,
     input        halted,
@@ -245,6 +246,14 @@ module sm_cmd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     locked |-> !host_set_we && !host_prime_we && !ram_we);
 
+  // The prime copies are written a cycle after the commit, and a host read
+  // that meets that write takes the write data, which must hold one more cycle.
+  a_prime_write_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) prime_wr_valid |-> !locked);
+
+  a_prime_forward_held :
+  assert property (@(posedge clk) disable iff (!rst_n) prime_wr_valid |-> !host_prime_we);
+
   // coverage of the main situations
   c_full_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -332,6 +341,7 @@ bind sm_cmd sm_cmd_chk #(
     .locked        (locked),
     .host_set_we   (host_set_we),
     .host_prime_we (host_prime_we),
+    .prime_wr_valid(u_tables.prime_wr_valid),
     .ring_state    (u_ring.state_reg),
     .active        (active),
     .halted        (halted),
