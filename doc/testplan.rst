@@ -739,3 +739,117 @@ give.
    * - ``c_fold_high``
      - sm_mac_red
      - a sum from 2^62 to 2^63 - 1 enters a MAC reducer group
+
+Rotation engine
+---------------
+
+The rotation engine ``sm_rot_top`` runs on the same testbench. With
+``SM_ROT_TOP`` defined (``dv/tb/tb_rot.f``) tb_top instantiates it in place of
+``sm_top``, binds the protocol checker to it, expects ``ID`` 0x53520100,
+writes the ``GALOIS`` word at descriptor bytes 40-43, sizes the workspace and
+the key window by the rotation layout, and runs ``bad_param`` on the rotation
+engine's own rules. Without the macro the bench builds and runs exactly as
+before. ``dv/tests/test_rot.py`` builds it as ``tb_rot_<build>`` on the
+default, narrow, small and mid builds.
+
+The model adds the automorphism, Galois keys, g and h of a command and batch
+encoding at t = 65,537 (``dv/model/smmodel/galois.py``, ``batch.py`` and
+``rotation.py``). Its self-tests in ``test_model.py`` check the automorphism
+against substitution, g and h for every step of the list below and for CONJ,
+the range checks of the step and of g, the slots against direct evaluation of
+the plaintext at the powers of psi, the round trip of encoding and decoding,
+the direction of a rotation on the slots (the slots of ``sigma_g(m)`` for
+``g = 5^s`` are those of m rotated left by s, written out with plain loops),
+the Galois key identity, and key switching at four (l, dnum) pairs that
+decrypts and decodes to the rotated slots. They also replay a rotation case
+from its files alone.
+
+A rotation case (``rot_*.json``) writes garbage where the engine must not
+look: in ``ADDR_B``, descriptor bytes 44-63, the word of CONJ, the LIFT,
+SCALE_A and SCALE_B directory words, and in some sets the t, k and B entry
+fields. A command that must end in ``BAD_PARAM`` gets a doorbell of its own.
+The bench clears its burst counts before it (``count``), checks that only the
+descriptor fetch and the record went to memory (``ring_traffic 1 1``), and
+resumes the halted ring. Its output region is no writable window. Every other
+output is compared word for word, and ``decrypt_check.py`` decrypts it, decodes
+its slots and compares them with the input slots moved as g says. At l = 1, q
+is below t^2 and a plaintext with uniform slots would not decrypt, so those
+commands draw plaintext coefficients from -8 to 8 and decode their slots from
+them.
+
+The cycle estimates below are 1.5 times the butterfly bound of the valid
+commands at the build's butterflies. Runs marked regress are left to the long
+regression (``pytest -m regress``), and every feature keeps a run outside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 48 10 10
+
+   * - Run
+     - What it shows
+     - Cycles
+     - Regress
+   * - ``rot_l8_d2`` on default
+     - ROTATE, CONJ and GALOIS at N = 2^12, l = 8, dnum = 2, a step of N/2
+       and an even g
+     - 668 k
+     -
+   * - ``rot_l8_d1_d5``, ``rot_l8_d3_d8`` on default
+     - dnum = 1, 3 and l at l = 8, and the short digits of (8, 5), each pair
+       back to back
+     - 576 k, 818 k
+     -
+   * - ``rot_steps`` on small
+     - Steps 0, 1, -1, N/2 - 1 and -(N/2 - 1), g = 1 and 2N - 1, a step of
+       -N/2, at l = ``L_MAX`` = 2 and dnum = 1 with four butterflies and a
+       128-bit port
+     - 1.29 M
+     -
+   * - ``rot_two_sets`` on mid
+     - Parameter-set changes between back-to-back commands (l = 4 with
+       dnum = 3, l = 1, and N = 2^13) with eight butterflies, and g = 8193,
+       valid at N = 2^13 and rejected at 2^12
+     - 1.42 M
+     -
+   * - ``rot_overlap`` on default
+     - Outputs 1 and 2 limbs from ``ADDR_A``, at and past the start of c1, in
+       place, and before ``ADDR_A``, at l = 3
+     - 553 k
+     -
+   * - ``bad_param``, ``axil_first_cycle_after_reset`` on default
+     - Every validation rule of the rotation engine, opcodes 1 and 2
+       included, and the ``ID`` value after reset
+     - 80 k
+     -
+   * - ``test_rot_key_fetch_middle`` on ``rot_two_sets``, default
+     - SLVERR on the Galois key read after half of the key's bursts, with
+       the checks of ``error_rules``
+     - 304 k
+     -
+   * - ``reset_mid_traffic`` on ``rot_steps``, default
+     - Resets in the first command, then the whole case bit-exact
+     - 325 k
+     -
+   * - ``rot_overlap_l8`` on default
+     - Every output offset of 1 to 7 limbs from ``ADDR_A`` and from c1, and
+       in place, at l = 8
+     - 4.2 M
+     - yes
+   * - ``rot_steps``, ``rot_two_sets``, ``rot_l8_d2``, ``rot_overlap`` on
+       other builds
+     - The same cases on default, narrow and mid
+     - 0.3 to 1.1 M each
+     - yes
+   * - Directed runs on rotation cases
+     - ``reset_running``, ``slverr_input_fetch``, ``slverr_output_write``,
+       ``slverr_workspace_write``, ``slverr_column`` on AC1 and ACCP,
+       ``chained_commands``, ``in_place``, and the key fetch error on mid
+       and at l = 8
+     - 0.1 to 0.9 M each
+     - yes
+
+No run of ``test_rot.py`` has passed yet: ``sm_rot_top`` is not in the
+repository, so every run fails at its build. The bench side was checked with
+a Verilator lint of tb_top with ``SM_ROT_TOP`` defined against a port-only
+stand-in that is not kept, and the ``count`` and ``ring_traffic`` steps with a
+failing command on ``sm_top``.
