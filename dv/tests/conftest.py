@@ -113,7 +113,7 @@ def _weight(item):
     name = item.originalname or item.name
     params = getattr(item, "callspec", None)
     params = params.params if params else {}
-    if name.startswith("test_build"):
+    if name.startswith(("test_build", "test_rot_build")):
         return (0, 0)
     if name == "test_unit":
         return (1, UNIT_ORDER.index(params["unit"]) if params["unit"] in UNIT_ORDER else 99)
