@@ -175,6 +175,20 @@ module sm_bconv_chk #(
     u_array.pe_done[0] && u_array.drain_valid_reg |->
       u_array.drain_k_reg == u_array.pairs_last);
 
+  // An abort or a reset clears every element stage, so no group of the dropped
+  // pass finishes and the chain stays empty until a new pass feeds the bus.
+  reg dropped_reg;
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      dropped_reg <= 1'b1;
+    end else if (u_array.in_valid) begin
+      dropped_reg <= 1'b0;
+    end
+  end
+
+  a_dropped_quiet :
+  assert property (dropped_reg |-> u_array.pe_done == '0 && !array_valid);
+
   // the overflow estimate of a group is ready when its first output is
   a_v_ready :
   assert property (array_valid && array_k == 5'd0 |-> v_valid);

@@ -12,6 +12,7 @@ LB = 4 * N
 WORD_BYTES = 32
 MEM_BASE = 0x10_0000
 CONST_WORDS = 8192
+MEM_END = MEM_BASE + (1 << 18) * WORD_BYTES
 TABLE_ENTRIES = 32
 POISON = 0xDEADBEEF
 
@@ -175,6 +176,7 @@ class Scenario:
     def alloc(self, limbs):
         addr = self.next_addr
         self.next_addr += limbs * LB
+        assert self.next_addr <= MEM_END, "past the end of the bench memory"
         return addr
 
     def put_limbs(self, addr, limbs):
@@ -204,8 +206,13 @@ class Scenario:
                             len(inputs), len(outputs), abort, mode))
         return in_addr, out_addr
 
-    def repeat_pass(self, index, abort=0, mode=0):
+    def repeat_pass(self, index, abort=0, mode=0, dropped=False):
         kind, digit, dirbase, logn, in_addr, out_addr, n_in, n_out, _, _ = self.passes[index]
+        if dropped:
+            # never compared, so it may write over the area of the first run
+            self.passes.append((kind, digit, dirbase, logn, in_addr, out_addr, n_in, n_out,
+                                abort, mode))
+            return
         new_out = self.alloc(n_out)
         for i in range(n_out * LB // WORD_BYTES):
             self.mem[new_out // WORD_BYTES + i] = self.mem[out_addr // WORD_BYTES + i]
@@ -253,7 +260,7 @@ def digits_of(l, dnum):
     return digits
 
 
-def build(name, l, k, dnum, rng, aborts, logn=12, short=False, extra_dnums=()):
+def build(name, l, k, dnum, rng, aborts, logn=12, short=False, extra_dnums=(), late=()):
     set_logn(logn)
     sc = Scenario(name, rng)
     alpha = -(-l // dnum)
@@ -410,6 +417,13 @@ def build(name, l, k, dnum, rng, aborts, logn=12, short=False, extra_dnums=()):
     for cycles, mode in aborts:
         sc.repeat_pass(lift_pass, abort=cycles, mode=mode)
         sc.repeat_pass(lift_pass)
+
+    # Mode 3 aborts for three cycles and mode 4 resets for one, a number of
+    # cycles after the last tile read, while the last groups of the pass are
+    # still in the elements. A stale group shows only in the pass after it.
+    for cycles, mode in late:
+        sc.repeat_pass(lift_pass, abort=cycles, mode=mode, dropped=True)
+        sc.repeat_pass(lift_pass)
     return sc
 
 
@@ -528,9 +542,12 @@ def main():
     ap.add_argument("--large", action="store_true", help="also N = 2^14 at l = 8")
     args = ap.parse_args()
     rng = random.Random(args.seed)
+    # the tail from the last tile read until the last group leaves the elements
+    late = [(d, 3) for d in range(16)] + [(d, 4) for d in range(0, 16, 3)]
     build("l8", 8, 10, 3, rng, [(3000, 0), (2500, 1), (4000, 2)],
-          extra_dnums=(1, 8)).write(os.path.join(args.outdir, "l8"))
-    build("l1", 1, 3, 1, rng, [(700, 0), (900, 1), (1200, 2)]).write(os.path.join(args.outdir, "l1"))
+          extra_dnums=(1, 8), late=late).write(os.path.join(args.outdir, "l8"))
+    build("l1", 1, 3, 1, rng, [(700, 0), (900, 1), (1200, 2)], late=late).write(
+        os.path.join(args.outdir, "l1"))
     if args.large:
         build("l8n14", 8, 10, 2, rng, [], logn=14, short=True).write(
             os.path.join(args.outdir, "l8n14"))

@@ -15,6 +15,8 @@ module tb_bconv;
   localparam TIMEOUT = 2_000_000;
   localparam LANES = BUTTERFLIES / 4;
   localparam BANK_BUSY = 6;
+  localparam ABORT_MIN = 3;
+  localparam QUIET = 64;
 
   typedef struct {
     bit        write;
@@ -153,6 +155,7 @@ module tb_bconv;
   // first and last tile read of the running pass
   longint        tin_first = -1;
   longint        tin_last = -1;
+  int            tin_reads = 0;
 
   // pass window for the address checks
   longint win_in_lo, win_in_hi, win_out_lo, win_out_hi;
@@ -196,13 +199,14 @@ module tb_bconv;
   logic tout_rand = 1'b0;
   bit   tin_busy = 1'b0;
   bit   tout_busy = 1'b0;
+  bit   banks_free = 1'b0;
   always @(negedge clk) begin
     tin_rand  <= ($urandom % 100) < tin_pct;
     tout_rand <= ($urandom % 100) < tout_pct;
     x_ready   <= ($urandom % 100) < x_pct;
   end
-  assign tin_req_ready  = tin_rand && !tin_busy;
-  assign tout_req_ready = tout_rand && !tout_busy;
+  assign tin_req_ready  = (tin_rand || banks_free) && !tin_busy;
+  assign tout_req_ready = (tout_rand || banks_free) && !tout_busy;
 
   // A request that is not granted must be offered again unchanged, during an
   // abort as well.
@@ -244,6 +248,7 @@ module tb_bconv;
   xfer_t         xq                 [  $];
   bit    [  7:0] rd_done_q          [  $];
   bit    [  7:0] wr_done_q          [  $];
+  bit            drop_xfers = 1'b0;
 
   function automatic longint mem_index(input longint addr);
     return (addr - MEM_BASE) / 32;
@@ -251,15 +256,16 @@ module tb_bconv;
 
   always @(posedge clk) begin
     xfer_t t;
-    rd_pipe_valid <= {rd_pipe_valid[1:0], tin_req_valid && tin_req_ready};
+    rd_pipe_valid <= rst_n ? {rd_pipe_valid[1:0], tin_req_valid && tin_req_ready} : '0;
     rd_pipe[1] <= rd_pipe[0];
     rd_pipe[2] <= rd_pipe[1];
     if (tin_req_valid && tin_req_ready) begin
       if (tin_req_slot != 4'd10 && tin_req_slot != 4'd11)
         fail($sformatf("tile read from slot %0d", tin_req_slot));
+      if (!in_pass) fail("tile read outside a pass");
       rd_pipe[0] <= spad[tin_req_slot-10][tin_req_word];
     end
-    if (!rst_n) begin
+    if (!rst_n || drop_xfers) begin
       xq.delete();
       rd_done_q.delete();
       wr_done_q.delete();
@@ -282,6 +288,7 @@ module tb_bconv;
       if (tout_req_valid && tout_req_ready) begin
         if (tout_req_slot != 4'd12 && tout_req_slot != 4'd13)
           fail($sformatf("tile write to slot %0d", tout_req_slot));
+        if (!in_pass) fail("tile write outside a pass");
         spad[tout_req_slot-10][tout_req_word] = tout_req_wdata;
       end
       // read transfers fill the slot at a random time before they complete
@@ -341,6 +348,7 @@ module tb_bconv;
     if (rst_n && tin_req_valid && tin_req_ready) begin
       if (tin_first < 0) tin_first = cycle;
       tin_last = cycle;
+      tin_reads++;
     end
   end
 
@@ -376,6 +384,64 @@ module tb_bconv;
              stream, 100.0 * ideal / stream);
   endtask
 
+  // Drop a LIFT pass a set number of cycles after its last tile read, while
+  // its last groups are still in the elements, with an abort of the three
+  // cycles that sm_seq holds it at least (mode 3) or a one-cycle reset (mode 4).
+  // The banks are free and the transfers are dropped at once, so that nothing
+  // holds the abort longer.
+  task automatic drop_late(input int kind, input int n_in, input int logn, input int delay,
+                           input int mode, input longint start, input int err0);
+    // one read per step of every group
+    int reads = n_in * (1 << logn) / LANES;
+    int held = 0;
+    banks_free = 1'b1;
+    while (tin_reads < reads && cycle - start < TIMEOUT) @(negedge clk);
+    if (tin_reads < reads) fail("tile reads missing at the cycle watchdog");
+    repeat (delay) @(negedge clk);
+
+    if (mode == 3) begin
+      abort <= 1'b1;
+      drop_xfers = 1'b1;
+      repeat (ABORT_MIN - 1) begin
+        @(negedge clk);
+        held++;
+      end
+      while (!idle && cycle - start < TIMEOUT) begin
+        if (pass_ready) fail("pass_ready during abort");
+        @(negedge clk);
+        held++;
+      end
+      @(negedge clk);
+      held++;
+      abort      <= 1'b0;
+      drop_xfers = 1'b0;
+    end else begin
+      rst_n <= 1'b0;
+      @(negedge clk);
+      held++;
+      rst_n <= 1'b1;
+    end
+
+    // nothing of the dropped pass comes out afterwards
+    repeat (QUIET) begin
+      if (!idle) fail($sformatf("not idle after the %s", mode == 3 ? "abort" : "reset"));
+      if (x_valid || crd_valid) fail("request of a dropped pass");
+      @(negedge clk);
+    end
+    banks_free = 1'b0;
+    if (done_seen != 0) fail("pass_done of a dropped pass");
+    in_pass = 1'b0;
+    if (errors == err0 && cycle - start < TIMEOUT) begin
+      passed++;
+      $display("PASS %s kind %0d for %0d cycles, %0d after the last tile read",
+               mode == 3 ? "abort" : "reset", kind, held, delay);
+    end else begin
+      failed++;
+      $display("FAIL %s kind %0d %0d after the last tile read", mode == 3 ? "abort" : "reset",
+               kind, delay);
+    end
+  endtask
+
   task automatic run_pass(input int kind, input int digit, input int dir, input int logn,
                           input longint in_base, input longint out_base, input int n_in,
                           input int n_out, input int abort_at, input int abort_mode);
@@ -391,6 +457,7 @@ module tb_bconv;
     done_seen  = 0;
     tin_first  = -1;
     tin_last   = -1;
+    tin_reads  = 0;
     in_pass    = 1'b1;
     repeat ($urandom % 8) @(negedge clk);
     @(negedge clk);
@@ -408,6 +475,10 @@ module tb_bconv;
     pass_valid <= 1'b0;
     pass_kind  <= 3'($urandom);
     start = cycle;
+    if (abort_mode >= 3) begin
+      drop_late(kind, n_in, logn, abort_at, abort_mode, start, err0);
+      return;
+    end
     if (abort_at > 0) begin
       repeat (abort_at) @(negedge clk);
       abort_held = 0;
