@@ -143,3 +143,62 @@ design, and the test or run that covers it.
        doorbell on. Table writes are refused all that time unless the ring is
        halted.
      - sm_cmd unit bench and ``table_write_while_active``.
+
+Rotation engine
+---------------
+
+The rotation engine's plan was read in the same way, by a reviewer who had
+the requirements, the multiply engine's specification and both plans. The
+fixes are in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - ROTATE at N = 2^14, l = 8, dnum = 2. MODUP writes all l + alpha = 12
+       limbs of a digit, but a converter cut to L_MAX + 1 = 9 elements has no
+       element for outputs 9 to 11, and dnum = 1 needs 16. 12 of the 36
+       (l, dnum) pairs at L_MAX = 8 fail, and the L_MAX = 2 build fails at
+       dnum = 1.
+     - serious
+     - The rotation build of sm_bconv keeps 2 L_MAX elements and leaves out
+       only the kinds ROTATE never uses and the fraction path.
+     - The sm_bconv unit bench in its rotation builds (MODUP of every digit at
+       l = 8 with dnum 1 to 3, and at L_MAX = 2), and the top-level cases
+       ``rot_l8_d1_d5``, ``rot_l8_d3_d8`` and ``rot_steps`` on the small
+       build.
+   * - R2
+     - ROTATE with ADDR_OUT = ADDR_A + LB. If c0 limb i is loaded just before
+       its FINISH, the FINISH of q0 writes output limb 0 over c0 limb 1, which
+       is read later. Waiting for those reads instead makes an earlier store
+       wait on later loads and breaks the scoreboard's no-deadlock argument.
+     - serious
+     - AUTO of every c0 limb goes through the workspace (``AC0``) before the
+       first FINISH in program order.
+     - ``rot_overlap`` and ``rot_overlap_l8`` (every offset of 1 to l - 1
+       limbs from ADDR_A and from the start of c1, and in place), the
+       ``in_place`` scenario, and ``a_input_read_first`` in the sequencer
+       checker.
+   * - R3
+     - FINISH always reads and adds c' on its third port, so FINISH of acc1
+       adds whatever limb sits in the named slot and ks1 is wrong.
+     - medium
+     - A FINISH pass flag (``mac_skip_c``) that skips the c' read and adds
+       zero. The multiply engine ties it low.
+     - Every bit-exact ROTATE test, the flag's case in the sm_mac unit bench
+       and ``a_skip_c_quiet`` in its checker.
+   * - R4
+     - The prologue before the first KEYIP is AUTO of c1 plus MODUP of every
+       digit, about 87 k cycles at N = 2^14, l = 8, dnum = 2, not 35 k.
+       Hoisted key NTTs fill about 40 k of it.
+     - low
+     - The budget was corrected. The expected total stays about 1.1 times the
+       butterfly bound.
+     - The rotation engine's utilization measurement, which prints sm_ntt's
+       idle cycles. It has not been run yet (``doc/known_issues.rst``).
