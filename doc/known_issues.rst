@@ -15,6 +15,31 @@ Design
   61 % of its ideal rate for this reason (sm_bconv unit bench,
   ``make test``).
 
+Rotation engine
+---------------
+
+- ``sm_rot_top`` runs ROTATE, CONJ and GALOIS end to end, bit-exact and
+  decrypting to the rotated slots, in the 13 rotation tests that CI runs
+  (``make test``, ``dv/tests/test_rot.py``). These measurements and checks of
+  the rotation engine have not been made yet: ROTATE at N = 2^14, l = 8,
+  dnum = 2 against its butterfly bound with sm_ntt's idle cycles, the
+  twenty-seed rotate-and-sum circuit, ``make synth`` of ``sm_rot_top`` and of
+  ``sm_top`` after the rotation options were added (only a coarse Yosys count
+  of sm_top at the reduced build, 15,771 word-level cells before and after,
+  was made), cover points for the rotation corners, and the layout of
+  sm_auto.
+- The bounded rotation tasks of the read-before-write proof (``rot_slot`` and
+  ``rot_limb``, 40 cycles from reset) run only in ``make formal-all``. At 40
+  cycles they reach the hoisted key loads and the first AUTO of c1, not MODUP,
+  KEYIP or FINISH, so the rest of the ROTATE program is checked in simulation
+  only, by ``sm_seq_order_chk``.
+- The rotation program reads the even c0 limbs before the first FINISH only
+  because their slots are reused by a KEYIP that the FINISH waits on, not
+  through a dependency of its own. ``a_input_read_first`` checks the rule in
+  every simulation, and no proof covers it.
+- ``sm_rot_top.f`` and ``sm_rot_chk.f`` repeat the file lists of ``sm_top`` by
+  hand, so a file added to one list must be added to the other.
+
 Missed targets
 --------------
 
@@ -46,7 +71,9 @@ Missed targets
   the first. We therefore checked every unit one at a time, its netlist in
   place of its RTL (``GLS_UNITS=sm_ntt make gls`` and so on), and both checks
   pass with each of the seven units and with sm_cmd, sm_dma and sm_seq
-  together (``doc/implementation.rst``). For sm_bconv and sm_spad we checked their modules from
+  together (``doc/implementation.rst``). These checks predate the register
+  files of sm_bconv_wr's output FIFO and sm_cmd's prime table and the ports
+  added for the rotation engine, and have not been run again since. For sm_bconv and sm_spad we checked their modules from
   the netlist of the whole layout build, put where the script looks for a
   unit netlist, since their RTL has not changed since that synthesis. The
   other units were synthesized from the current RTL.
