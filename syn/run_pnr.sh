@@ -6,18 +6,22 @@
 #   syn/run_pnr.sh -t sm_ntt         one unit of the reduced build
 #   syn/run_pnr.sh -t sm_dma_wr      a block inside a unit
 #   syn/run_pnr.sh -t sm_ntt route   stop after detailed routing
+#   syn/run_pnr.sh -t sm_modmul -i sm_top.u_ntt.u_datapath.g_unit[0].u_butterfly.u_mul
 #
 # A unit or block is laid out with the parameters of its instance in the
-# reduced sm_top, and every instance of it must have the same ones.
+# reduced sm_top, and every instance of it must have the same ones unless -i
+# names the one to take.
 # ORFS restarts from the last finished stage, so a second call resumes.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 top=sm_top
-while getopts "t:" opt; do
+instance=
+while getopts "t:i:" opt; do
   case $opt in
     t) top=$OPTARG ;;
-    *) sed -n '2,12p' "$0"; exit 2 ;;
+    i) instance=$OPTARG ;;
+    *) sed -n '2,14p' "$0"; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -40,7 +44,8 @@ export SM_NICKNAME=$name
 export SM_TOP_PARAMS=
 if [ "$top" != sm_top ]; then
   reduced=$(sed -n 's/^SM_REDUCED_PARAMS = //p' "$root/syn/pnr/config.mk")
-  SM_TOP_PARAMS=$(cd "$snapshot" && python3 "$root/syn/pnr/params.py" "$top" $reduced)
+  SM_TOP_PARAMS=$(cd "$snapshot" &&
+    python3 "$root/syn/pnr/params.py" ${instance:+--instance "$instance"} "$top" $reduced)
   echo "parameters of $top: $SM_TOP_PARAMS"
 fi
 

@@ -63,8 +63,9 @@ def main():
     parser.add_argument("module")
     parser.add_argument("--top", default="sm_top")
     parser.add_argument("--list", default="rtl/sm_top.f")
+    parser.add_argument("--instance", help="take only this instance path (sm_top.u_ntt...)")
     parser.add_argument("params", nargs="*", help="top parameters as NAME VALUE pairs")
-    args = parser.parse_args()
+    args = parser.parse_intermixed_args()
     if len(args.params) % 2:
         sys.exit("top parameters must come in NAME VALUE pairs")
 
@@ -86,6 +87,12 @@ def main():
              if module["origName"] == args.module]
     if not found:
         sys.exit(f"no instance of {args.module} below {args.top}")
+    if args.instance:
+        named = [(path, values) for path, values in found if path == args.instance]
+        if not named:
+            listing = "\n".join(f"  {path}" for path, _ in found)
+            sys.exit(f"{args.instance} is not an instance of {args.module}; they are\n{listing}")
+        found = named
 
     # One layout must serve every instance, so they must agree.
     first_path, first = found[0]
