@@ -49,6 +49,13 @@ if [ "$top" != sm_top ]; then
   echo "parameters of $top: $SM_TOP_PARAMS"
 fi
 
+# A resumed run keeps its netlist, so it must not switch to another instance.
+if [ -f "$build/params.txt" ] && [ "$(cat "$build/params.txt")" != "$SM_TOP_PARAMS" ]; then
+  echo "$build was synthesized with parameters $(cat "$build/params.txt"); remove it to start again"
+  exit 1
+fi
+echo "$SM_TOP_PARAMS" > "$build/params.txt"
+
 orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk"
   WORK_HOME="$build" FLOW_VARIANT=base)
 
