@@ -97,14 +97,20 @@ def finish_worst_slack(path):
     return worst
 
 
-def clock_period(path):
+def clock_period(path, netlist_path):
     """Period of the one clock of the written SDC."""
     clocks = re.findall(r"^create(?:_generated)?_clock\b.*$", read(path), re.MULTILINE)
     if len(clocks) != 1:
         raise ReportError(f"{path.name}: {len(clocks)} clocks, one expected")
-    period = re.fullmatch(r"create_clock -name clk -period ([0-9.]+) \[get_ports \{clk\}\]", clocks[0])
+    period = re.fullmatch(r"create_clock -name clk -period ([0-9.]+)( \[get_ports \{clk\}\])?\s*",
+                          clocks[0])
     if not period:
         raise ReportError(f"{path.name}: cannot parse '{clocks[0]}'")
+    # A block without a clk port (sm_ntt_addr) is timed from and to a
+    # virtual clk, but a block with one must have its clock on that port.
+    has_clock_port = re.search(r"^\s*input\s+clk\s*;", read(netlist_path), re.MULTILINE)
+    if has_clock_port and not period.group(2):
+        raise ReportError(f"{path.name}: clk is not on the clk port")
     return float(period.group(1))
 
 
@@ -148,7 +154,7 @@ def main():
         figures, corners = parse_signoff(reports / "6_signoff.rpt")
         violations = route_violations(logs / "5_2_route.log", reports / "5_route_drc.rpt")
         ports = port_delays(results / "6_final.sdc")
-        period = clock_period(results / "6_final.sdc")
+        period = clock_period(results / "6_final.sdc", results / "6_final.v")
     except ReportError as error:
         print(f"FAIL {error}")
         return 1
