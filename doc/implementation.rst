@@ -146,16 +146,17 @@ with the 256-bit AXI port. ``BUTTERFLIES``, ``LOGN_MAX`` and ``L_MAX`` are
 already at their smallest tested values there. Synthesized with the ABC area
 script (the first step of ``make gls``), it has 1,509,653 cells, far past
 40,000. ``make pnr`` therefore takes it through ORFS one unit at a time, each
-unit from ``syn/pnr/config.mk`` and ``syn/constraint.sdc``. A single unit is
-run with ``syn/run_pnr.sh -t <unit>`` (for example ``-t sm_seq``). The logic of
-sm_top outside the units (1,114 cells) is not laid out this way.
+unit from ``syn/pnr/config.mk`` and ``syn/constraint.sdc``, and units that are
+still too large are laid out by the blocks inside them (below). A single unit
+is run with ``syn/run_pnr.sh -t <unit>`` (for example ``-t sm_seq``). The logic
+of sm_top outside the units (1,114 cells) is not laid out this way.
 
 sm_scale has no layout run of its own. It is contained in the sm_bconv layout,
 because sm_bconv instantiates it. A run with ``-t sm_scale`` would also miss
 the build parameters, since sm_scale takes its lane and element counts from
 sm_bconv.
 
-A unit passes when the following hold:
+A unit or block passes when the following hold:
 
 - every net is routed and the router reports no DRC violation,
 - setup and hold slack are not negative at the slow (WC) and fast (BC)
@@ -173,54 +174,228 @@ fails on a missing report, a missing section or a line it cannot read. It
 also fails when the worst slack over our corners differs from the worst paths
 of the ORFS final report.
 
-A block inside a unit can be laid out on its own with
+Blocks inside a unit
+~~~~~~~~~~~~~~~~~~~~
+
+Most units are too large for one layout run here, so we also lay out the
+blocks they are built from. A block inside a unit is run with
 ``syn/run_pnr.sh -t <module>``, from the same configuration and SDC. The
 script reads the parameters of the block's instance in the reduced sm_top with
 ``syn/pnr/params.py``, because a parent passes derived parameters (for
 sm_dma_wr, ``WIDX_W`` 9 and ``XLEN_W`` 10 in place of its defaults of 11 and
-12). It stops when the module has no instance or its instances differ. The
-ports of such a block get the same delay budgets as those of a unit, which is
+12). It stops when the module has no instance or its instances differ. We lay
+out only modules of the design as they are, never a piece cut out for the
+layout, and one layout stands for every instance of its module.
+
+Where the instances of a module differ, ``-i`` names the one to take. We use
+it for sm_modmul, whose ten instances in the layout build differ only in
+``TAG_W``:
+
+.. code-block:: text
+
+   syn/run_pnr.sh -t sm_modmul -i 'sm_top.u_ntt.u_datapath.g_unit[0].u_butterfly.u_mul'
+
+That is the multiplier of a butterfly (``TAG_W`` 1), and the four twiddle
+multipliers have the same parameters. The seed multiplier of sm_ntt (``TAG_W`` 7) and the one of
+sm_bconv_in (``TAG_W`` 32) carry a wider tag through the same pipeline. A
+second run into the same build folder must name an instance with the same
+parameters, because ORFS resumes from the netlist it already has.
+
+The ports of a block get the same delay budgets as those of a unit, which is
 an assumption about the logic around it in its unit and not taken from that
-unit's timing.
+unit's timing. In the datapath blocks this budget sets the worst setup path.
+For example, the worst path of sm_modmul starts at the operand ``in_b`` and
+ends in the product register after the 32 by 32 multiply. The multiply then
+has 70 % of the cycle, while in its unit the operand may arrive earlier or
+later.
+
+Layout by unit
+~~~~~~~~~~~~~~
 
 The table gives the cells of each unit in the ABC area synthesis above and how
-far its layout got. Only sm_seq has fewer than 40,000 cells.
+far its layout got. Only sm_seq has fewer than 40,000 cells, and it is the one
+unit routed whole. A block counts for every instance of it in its unit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 14 62
+   :widths: 16 12 72
 
    * - Unit
      - Cells
-     - Layout (``syn/run_pnr.sh -t <unit>``)
+     - Layout
    * - sm_seq
      - 30,066
-     - routed, passes ``syn/pnr/check.py`` (below)
+     - routed whole
    * - sm_dma
      - 65,698
-     - write engine sm_dma_wr (29,589 cells) routed, passes
-       ``syn/pnr/check.py`` (below). The read engine sm_dma_rd (33,417 cells
-       with its queues) and the glue were not laid out
+     - write engine sm_dma_wr (29,589 cells) and read engine sm_dma_rd
+       (33,417 cells with its queues) routed. The glue between them and the
+       AXI port (about 2,700 cells) is not laid out
    * - sm_cmd
      - 68,130
-     - ring engine sm_cmd_ring (2,152 cells) routed, passes
-       ``syn/pnr/check.py`` (below). sm_cmd_tables (61,031 cells, mostly
-       tables in flops) was not laid out
+     - ring engine sm_cmd_ring (2,152 cells) routed. sm_cmd_tables (61,031
+       cells) is not laid out, because its parameter tables are in flops and
+       are being moved into RAM macros
    * - sm_ntt
      - 292,727
-     - not started
+     - sm_ntt_butterfly (four instances), sm_modmul and the address logic
+       sm_ntt_addr routed. The twiddle generator sm_ntt_twiddle (65,899
+       cells) is too large. The seed engine sm_ntt_seed (24,895 cells) was
+       not laid out for lack of time. The datapath around the butterflies
+       and the control of sm_ntt are not laid out
    * - sm_spad
      - 305,910
-     - not started (32 RAM macros)
+     - sm_spad_arb (32 instances) routed. The 32 bank macros with their
+       request and read-data registers and the port selection are not laid
+       out
    * - sm_bconv
      - 333,921
-     - not started (sm_scale included)
+     - sm_bconv_pe (five instances), sm_scale_red (two instances,
+       inside sm_scale), sm_bconv_feed,
+       sm_bconv_ctl and sm_bconv_tiles routed. The input stage sm_bconv_in (43,329 cells, its sm_modmul
+       included) is too large. The rest of sm_scale and
+       sm_bconv_wr are not laid out, and the largest part of that is the
+       111,000-cell output FIFO of sm_bconv_wr, which is in flops
    * - sm_mac
      - 412,087
-     - not started
+     - not laid out. The layout of the output buffer sm_mac_out (2,120
+       cells) stopped in pin placement, because its 1,390 ports do not fit
+       on the edge of a die sized for 40 % utilization. Its lane group
+       sm_mac_lanes (48,304 cells), its reducer sm_mac_red (89,867 cells)
+       and its accumulators sm_mac_acc (43,669 cells) are too large. The
+       four scratchpad ports sm_mac_port (14,542 cells) were not laid out
+       for lack of time
 
-The other units are past what one layout run can take here
-(``doc/known_issues.rst``).
+The cells of the blocks that were not laid out come from the ORFS synthesis
+of ``syn/run_pnr.sh -t <block> synth`` (or ``floorplan``), which uses the
+speed script. The detailed router took 4.7 GiB for the 15,895 cells of
+sm_modmul, 9.4 GiB for the 29,185 of sm_dma_wr and 10.6 GiB for the 33,010 of
+sm_dma_rd. At that rate a block of 40,000 cells needs about 13 GiB, so we
+count the larger blocks as too large for our machine, which has 24 GiB for
+every job on it. sm_mac_lanes, for example, would need about 16 GiB and
+sm_mac_red about 29 GiB, and neither has a size parameter. The modules inside
+them are single multipliers (the product of sm_mac_lanes is a plain ``*``)
+and sm_modred, whose logic is routed inside sm_modmul. sm_ntt_seed and
+sm_mac_port would fit, at about 8 and 5 GiB.
+
+Routed blocks
+~~~~~~~~~~~~~
+
+Every block in the table passes ``syn/pnr/check.py``, with no router DRC
+violation, no unrouted net and a total negative slack of 0 at both corners.
+The cells exclude fill and tap cells. The wall time and peak memory are those
+that ``syn/run_pnr.sh`` prints, from the whole run of ORFS, except where the
+notes below say otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 14 14 10 12 16
+
+   * - Block
+     - Cells (area, utilization)
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - Inputs, outputs
+     - DRC, unrouted
+     - Wall time, peak (cores)
+   * - sm_seq
+     - 28,118 (4,029.4 um2, 41 %)
+     - +707.5, +930.5
+     - +78.8, +38.6
+     - 596, 501
+     - 0, 0
+     - 2 h 26 min, 9.2 GiB (3)
+   * - sm_dma_wr
+     - 29,185 (4,179.0 um2, 42 %)
+     - +679.6, +1,059.6
+     - +65.2, +36.9
+     - 713, 394
+     - 0, 0
+     - 2 h 29 min 45 s, 9.4 GiB (3)
+   * - sm_dma_rd
+     - 33,010 (4,817.2 um2, 42 %)
+     - +622.2, +1,064.0
+     - +70.9, +40.1
+     - 455, 649
+     - 0, 0
+     - 1 h 58 min 57 s, 10.6 GiB (3)
+   * - sm_cmd_ring
+     - 2,849 (381.2 um2, 48 %)
+     - +707.2, +930.0
+     - +74.1, +28.5
+     - 443, 543
+     - 0, 0
+     - 57 min 33 s, 1.3 GiB (1)
+   * - sm_modmul
+     - 15,895 (2,014.4 um2, 40 %)
+     - +313.6, +1,184.9
+     - +74.7, +39.7
+     - 132, 34
+     - 0, 0
+     - 43 min 43 s, 4.7 GiB (2)
+   * - sm_ntt_butterfly
+     - 19,018 (2,429.9 um2, 41 %)
+     - +151.8, +873.2
+     - +63.5, +30.0
+     - 195, 96
+     - 0, 0
+     - 1 h 10 min 12 s, 6.0 GiB (2)
+   * - sm_bconv_pe
+     - 7,905 (1,024.8 um2, 41 %)
+     - +1,128.7, +1,769.0
+     - +29.6, +30.5
+     - 142, 68
+     - 0, 0
+     - 37 min 17 s, 2.8 GiB (2)
+   * - sm_scale_red
+     - 16,584 (2,165.0 um2, 41 %)
+     - +176.7, +1,123.4
+     - +34.7, +30.1
+     - 265, 33
+     - 0, 0
+     - 44 min 55 s, 4.9 GiB (2)
+   * - sm_bconv_tiles
+     - 4,259 (617.1 um2, 42 %)
+     - +872.8, +1,000.3
+     - +70.1, +34.7
+     - 130, 96
+     - 0, 0
+     - 18 min 34 s, 2.6 GiB (2)
+   * - sm_bconv_ctl
+     - 2,873 (431.8 um2, 45 %)
+     - +1,367.8, +1,680.4
+     - +30.1, +31.8
+     - 156, 332
+     - 0, 0
+     - 11 min 55 s, 1.7 GiB (2)
+   * - sm_bconv_feed
+     - 622 (89.1 um2, 45 %)
+     - +1,246.1, +1,628.5
+     - +67.7, +33.4
+     - 52, 29
+     - 0, 0
+     - 4 min 34 s, 1.2 GiB (2)
+   * - sm_ntt_addr
+     - 214 (21.0 um2, 49 %)
+     - +652.4, +905.7
+     - +146.6, +77.4
+     - 36, 9
+     - 0, 0
+     - 3 min 14 s, 1.0 GiB (2)
+   * - sm_spad_arb
+     - 78 (10.2 um2, 54 %)
+     - +794.0, +964.2
+     - +87.5, +54.1
+     - 9, 8
+     - 0, 0
+     - 6 min 1 s, 0.9 GiB (2)
+
+sm_ntt_addr is combinational and has no clock port. Its ports are timed
+against a virtual clk of the same period, which ``check.py`` accepts only for
+a netlist without a ``clk`` input.
+
+No stage of these runs needed setup or hold repair. All shared the machine
+with other jobs, at a load average of 8 to 35, so the wall times are long.
 
 sm_seq
 ~~~~~~
@@ -233,27 +408,8 @@ worst setup slack over both corners was +678 ps and the worst hold slack
 iterations to reach zero violations, with 6,416 left after the first and 654
 after the second.
 
-The routed unit passes ``check.py``. It has 28,118 cells (4,029.4 um2, 41 %
-utilization), no router DRC violation and no unrouted net. Each of its 596
-data inputs and 501 outputs has its own minimum and maximum delay.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - sm_seq, routed
-     - WC
-     - BC
-   * - Worst setup slack (TNS)
-     - +707.5 ps (0)
-     - +930.5 ps (0)
-   * - Worst hold slack (TNS)
-     - +78.8 ps (0)
-     - +38.6 ps (0)
-
-The run took 2 h 26 min with a peak of 9.2 GiB. It used three cores on a
-machine whose load average was between 9 and 20 on its eight cores, so the
-times below are long.
+The run used three cores on a machine whose load average was between 9 and 20
+on its eight cores, so the stage times below are long.
 
 .. list-table::
    :header-rows: 1
@@ -284,44 +440,54 @@ times below are long.
      - 3 min 8 s
      - 1.2 GiB
 
-sm_dma_wr and sm_cmd_ring
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Other blocks
+~~~~~~~~~~~~
 
-Both blocks were run with the unchanged ``syn/pnr/config.mk`` and passed
-``check.py``. No stage needed setup or hold repair. The detailed router of
-sm_dma_wr took five passes (6,350, 578, 256, 5 and 0 violations). Every data
-input and output of both blocks has its own minimum and maximum delay.
+The detailed router needed these passes to reach zero violations (the
+violations left after each pass):
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
+================= ========================================
+Block             Violations after each pass
+================= ========================================
+sm_dma_wr         6,350, 578, 256, 5, 0
+sm_dma_rd         7,835, 709, 301, 3, 0
+sm_modmul         1,478, 127, 41, 0
+sm_ntt_butterfly  2,126, 116, 73, 9, 6, 6, 0
+sm_bconv_pe       866, 57, 34, 0
+sm_scale_red      1,526, 124, 29, 0
+sm_bconv_feed     193, 12, 9, 0
+sm_bconv_ctl      447, 27, 18, 0
+sm_bconv_tiles    1,152, 132, 71, 3, 3, 0
+sm_ntt_addr       60, 11, 0
+sm_spad_arb       2, 0
+================= ========================================
 
-   * - Routed block
-     - sm_dma_wr
-     - sm_cmd_ring
-   * - Cells (area, utilization)
-     - 29,185 (4,179.0 um2, 42 %)
-     - 2,849 (381.2 um2, 48 %)
-   * - Router DRC violations, unrouted nets
-     - 0, 0
-     - 0, 0
-   * - Worst setup slack WC, BC (TNS 0)
-     - +679.6 ps, +1,059.6 ps
-     - +707.2 ps, +930.0 ps
-   * - Worst hold slack WC, BC (TNS 0)
-     - +65.2 ps, +36.9 ps
-     - +74.1 ps, +28.5 ps
-   * - Data inputs and outputs
-     - 713 and 394
-     - 443 and 543
-   * - Wall time, peak memory
-     - 2 h 29 min 45 s on 3 cores, 9.4 GiB
-     - 57 min 33 s on 1 core, 1.3 GiB
+The worst setup path at WC of sm_dma_wr and of sm_dma_rd runs from the input
+``cancel`` into the transfer table, and that of sm_cmd_ring is the
+combinational path from ``d_wr_done`` to ``irq_halt``. The datapath blocks
+have their worst paths in a multiply. In sm_modmul it runs from ``in_b`` into
+the product register, and in sm_ntt_butterfly from the direction input ``gs``
+through the operand select into the same register. In sm_scale_red it runs
+from the constant ``in_d`` through the first fold product into
+``s1_mid_reg``, and in sm_bconv_pe from the constant register through the
+product into ``s2_prod_reg``. The control blocks keep more than 600 ps at WC.
 
-The worst setup path of sm_dma_wr at WC runs from the input ``cancel`` into
-the transfer table, and that of sm_cmd_ring is the combinational path from
-``d_wr_done`` to ``irq_halt``. The two runs shared the machine with other jobs
-at a load average of 8 to 35.
+Four runs were held back or restarted to keep the machine within its memory,
+and their wall times are counted as follows.
+
+- sm_dma_rd: its first detailed routing was ended by the kernel at 10 GB
+  when the machine ran out of memory, and ORFS resumed from the global route.
+  The wall time is the sum of the stage times of the ORFS logs
+  (``stage_times.txt`` in the build folder), with the second routing only.
+- sm_ntt_butterfly: its detailed routing was stopped for 4 min 4 s while
+  sm_bconv_pe routed, and the wall time includes that pause.
+- sm_bconv_pe: we ended its first detailed routing at 2.4 GiB and ran it
+  again from the global route. The wall time is again the sum of the stage
+  times, with the second routing only.
+- sm_scale_red: its detailed routing was held for 17 min 38 s while
+  sm_ntt_butterfly routed, and then ended at 4.8 GiB to make room on the
+  machine. The wall time is the sum of the stage times of the ORFS logs, with
+  the last routing only.
 
 Port delays
 ~~~~~~~~~~~

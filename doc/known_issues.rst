@@ -18,22 +18,26 @@ Design
 Missed targets
 --------------
 
-- ``make pnr`` does not pass on the whole layout build. It was tried three
-  times. The first run of sm_seq was stopped in detailed routing, and the
-  second routed it with no DRC violation, no unrouted net and positive setup
-  and hold slack at WC and BC. The third laid out two blocks inside units with
-  the same result, sm_dma's write engine sm_dma_wr (29,589 cells) and sm_cmd's
-  ring engine sm_cmd_ring (2,152 cells), which is the best result so far
-  (``doc/implementation.rst``). The rest of the layout build is too large for
-  one layout run here. sm_dma's read engine has 33,417 cells with its queues,
-  sm_cmd_tables 61,031 cells, mostly parameter tables in flops with no block to
-  split off, and sm_ntt, sm_spad, sm_bconv and sm_mac 290,000 to 410,000 each,
-  while the detailed router already needed 9.4 GiB for sm_dma_wr's 29,000
-  cells. ``BUTTERFLIES``, ``LOGN_MAX`` and ``L_MAX`` are at their smallest
-  tested values, so these parts need a finer split (for example sm_bconv's
-  111,000-cell output FIFO in flops, or sm_mac's lanes), or for sm_cmd_tables
-  the tables in a RAM, before ``make pnr`` can pass. sm_dma_rd looks feasible
-  the way sm_dma_wr was done but was not started.
+- ``make pnr`` does not pass on the whole layout build. sm_seq is routed
+  whole. Of the other units only blocks are routed, each on its own with no
+  DRC violation, no unrouted net and positive setup and hold slack at WC and
+  BC: sm_dma_wr, sm_dma_rd, sm_cmd_ring, sm_ntt_butterfly, sm_modmul,
+  sm_ntt_addr, sm_spad_arb, sm_bconv_pe, sm_bconv_feed, sm_bconv_ctl,
+  sm_bconv_tiles and sm_scale_red (``doc/implementation.rst``). A block of
+  more than about 40,000 cells would need more memory in the detailed router
+  than our shared 24 GB machine can give one run. That leaves out
+  sm_ntt_twiddle (65,899 cells), sm_bconv_in (43,329), and in sm_mac the
+  lanes, the accumulators and the reducer (48,304, 43,669 and 89,867), none
+  of which has a size parameter. sm_cmd_tables (61,031 cells, parameter
+  tables in flops) waits for its tables to move into RAM macros. sm_ntt_seed
+  and sm_mac_port would fit but were not run for lack of time. The layout of
+  sm_mac_out stopped in pin placement, because its 1,390 ports do not fit on
+  the edge of a die at 40 % utilization. The registers and port selection of
+  the scratchpad banks, the output FIFO of sm_bconv_wr, the datapath and
+  control around the routed blocks and the glue of sm_dma and sm_top are in
+  no module that was laid out. ``make pnr`` itself still lays out the seven
+  units whole (``PNR_UNITS`` in the Makefile), and only sm_seq fits in memory
+  that way.
 - ``make gls`` has not passed on the netlist of the whole layout build
   (1,509,653 cells), because neither simulator holds it on this machine
   (24 GB, shared). Icarus was stopped at 14.6 GB while it compiled that
