@@ -176,14 +176,22 @@ SYNTH_JOBS ?= 4
 synth:
 	syn/run_synth.sh -u -a -j $(SYNTH_JOBS) -n full -p 10
 
-# The reduced build is laid out one unit at a time from the same
-# configuration and SDC (README). Every unit runs, and any failure fails the
-# target. sm_scale is laid out inside sm_bconv, which instantiates it.
-PNR_UNITS ?= sm_cmd sm_dma sm_spad sm_seq sm_ntt sm_mac sm_bconv
+# The reduced build is laid out block by block from the same configuration
+# and SDC (README): sm_seq whole, and the blocks inside the other units that
+# the router fits in this machine's memory. sm_modmul has instances with other
+# parameters, so one named instance is laid out. The target then still fails,
+# naming what is not laid out, so that it never reports a pass on a partial
+# layout. Every block runs, and any failure fails the target.
+PNR_BLOCKS ?= sm_seq sm_cmd_ring sm_cmd_tables sm_dma_wr sm_dma_rd sm_ntt_butterfly sm_ntt_addr \
+  sm_spad_arb sm_bconv_pe sm_bconv_feed sm_bconv_ctl sm_bconv_tiles sm_scale_red
+PNR_MODMUL ?= sm_top.u_ntt.u_datapath.g_unit[0].u_butterfly.u_mul
+PNR_MISSING ?= sm_mac, the rest of sm_ntt, sm_spad and sm_bconv, and the glue of sm_dma, sm_cmd and sm_top
 
 pnr:
-	@failed=; for unit in $(PNR_UNITS); do syn/run_pnr.sh -t $$unit || failed="$$failed $$unit"; done; \
-	  [ -z "$$failed" ] || { echo "layout failed:$$failed"; exit 1; }
+	@failed=; for block in $(PNR_BLOCKS); do syn/run_pnr.sh -t $$block || failed="$$failed $$block"; done; \
+	  syn/run_pnr.sh -t sm_modmul -i '$(PNR_MODMUL)' || failed="$$failed sm_modmul"; \
+	  [ -z "$$failed" ] || { echo "layout failed:$$failed"; exit 1; }; \
+	  [ -z "$(strip $(PNR_MISSING))" ] || { echo "not laid out: $(PNR_MISSING)"; exit 1; }
 
 gls:
 	dv/gls/run.sh

@@ -60,9 +60,9 @@ Missed targets
   the edge of a die at 40 % utilization. The registers and port selection of
   the scratchpad banks, the output FIFO of sm_bconv_wr, the datapath and
   control around the routed blocks and the glue of sm_dma and sm_top are in
-  no module that was laid out. ``make pnr`` itself still lays out the seven
-  units whole (``PNR_UNITS`` in the Makefile), and only sm_seq fits in memory
-  that way.
+  no module that was laid out. ``make pnr`` lays out sm_seq and the routed blocks
+  one after the other and then fails, naming what is not laid out
+  (``PNR_MISSING`` in the Makefile).
 - ``make gls`` has not passed on the netlist of the whole layout build
   (1,509,653 cells), because neither simulator holds it on this machine
   (24 GB, shared). Icarus was stopped at 14.6 GB while it compiled that
@@ -75,14 +75,14 @@ Missed targets
   the first. We therefore checked every unit one at a time, its netlist in
   place of its RTL (``GLS_UNITS=sm_ntt make gls`` and so on), and both checks
   pass with each of the seven units and with sm_cmd, sm_dma and sm_seq
-  together (``doc/implementation.rst``). These checks predate the register
-  files of sm_bconv_wr's output FIFO and sm_cmd's prime table and the ports
-  added for the rotation engine, and have not been run again since. For sm_bconv and sm_spad we checked their modules from
+  together (``doc/implementation.rst``). For sm_bconv and sm_spad we checked their modules from
   the netlist of the whole layout build, put where the script looks for a
   unit netlist, since their RTL has not changed since that synthesis. The
   other units were synthesized from the current RTL.
 
-Verification
+Verification These checks predate the register files of sm_bconv_wr's
+  output FIFO and sm_cmd's prime table and the ports added for the rotation
+  engine, and have not been run again since.
 ------------
 
 - In Icarus, started from X with the cell models, bit 1 of ``count_reg[16]``
