@@ -78,11 +78,11 @@ Missed targets
   together (``doc/implementation.rst``). For sm_bconv and sm_spad we checked their modules from
   the netlist of the whole layout build, put where the script looks for a
   unit netlist, since their RTL has not changed since that synthesis. The
-  other units were synthesized from the current RTL.
+  other units were synthesized from the RTL of that time. These checks predate
+  the register files of sm_bconv_wr's output FIFO and sm_cmd's prime table and
+  the ports added for the rotation engine, and have not been run again since.
 
-Verification These checks predate the register files of sm_bconv_wr's
-  output FIFO and sm_cmd's prime table and the ports added for the rotation
-  engine, and have not been run again since.
+Verification
 ------------
 
 - In Icarus, started from X with the cell models, bit 1 of ``count_reg[16]``
