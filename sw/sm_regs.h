@@ -4,8 +4,9 @@
 
 #include <stdint.h>
 
-/* Block identification */
-#define SM_ID_VALUE 0x534D0100u
+/* Block identification: multiply engine, rotation engine */
+#define SM_ID_VALUE     0x534D0100u
+#define SM_ID_VALUE_ROT 0x53520100u
 
 /* Register offsets (bytes) */
 #define SM_REG_ID           0x0000u
@@ -131,6 +132,9 @@
 /* Opcodes and completion status */
 #define SM_OP_MUL       1u
 #define SM_OP_MUL_RELIN 2u
+#define SM_OP_ROTATE    3u
+#define SM_OP_CONJ      4u
+#define SM_OP_GALOIS    5u
 
 #define SM_STATUS_DONE      0u
 #define SM_STATUS_AXI_ERROR 1u
@@ -154,7 +158,8 @@ struct sm_desc {
   uint64_t addr_b;
   uint64_t addr_key;
   uint64_t addr_out;
-  uint32_t reserved[6];
+  uint32_t galois; /* rotation engine: ROTATE step (two's complement) or GALOIS g */
+  uint32_t reserved[5];
 };
 
 /* Completion record, 32 bytes */
