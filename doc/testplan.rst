@@ -482,8 +482,10 @@ top. Each one has a ``run.sh`` that ``make test`` calls.
      - ``ntt_ref.py``, a Python transform of its own, also compared with the
        model's
    * - sm_bconv
-     - Every conversion and the scaling at the corners (with sm_scale), and
-       aborts while a tile read or write waits for a busy bank
+     - Every conversion and the scaling at the corners (with sm_scale),
+       aborts while a tile read or write waits for a busy bank, a pass
+       dropped by the shortest abort or a one-cycle reset as its last groups
+       leave the elements, and the rotation builds (MODUP and PCONV only)
      - ``gen_bconv.py``, the conversion formulas in Python integers
    * - sm_dma
      - Random transfers against a reordering memory, errors, aborts and reset
@@ -501,8 +503,16 @@ top. Each one has a ``run.sh`` that ``make test`` calls.
        every state
      - ``gen_vectors.py``
    * - sm_seq
-     - Pass order and dependencies with behavioural units
+     - Pass order and dependencies with behavioural units, for the multiply
+       programs and the rotation build's ROTATE, CONJ and GALOIS
      - ``seqref.py``
+   * - sm_auto
+     - Every odd g at N = 2^12 and a sample at 2^13 and 2^14, the largest
+       primes and the smallest, zeros and p - 1 under negation, backpressure,
+       aborts and resets in a fill or a drain, and g and h of sm_auto_galois
+       for every step at 2^12
+     - The bench's own gather from e = r h mod 2N, checked against the
+       model's ``automorphism`` on sample passes written by ``gen_vectors.py``
 
 Formal
 ------
