@@ -1,14 +1,20 @@
 """Bench builds and cases for the measurement scripts outside pytest."""
-import subprocess
 
 from conftest import BUILD, BUILDS, CASE_SPECS, ROOT, _digest, run_logged, verilate
 
-FILE_LISTS = ["rtl/sm_top.f", "rtl/sm_chk.f", "dv/perf/perf.f", "dv/tb/tb.f"]
+# tb_top on sm_top, or on sm_rot_top through tb_rot.f, each with the perf monitor
+FILE_LISTS = {
+    "multiply": ["rtl/sm_top.f", "rtl/sm_chk.f", "dv/perf/perf.f", "dv/tb/tb.f"],
+    "rotation": ["rtl/sm_rot_top.f", "rtl/sm_chk.f", "dv/perf/perf.f", "dv/tb/tb_rot.f"],
+}
+PATTERNS = ("rtl/**/*.v", "rtl/**/*.vh", "rtl/**/*.sv", "dv/tb/*.sv", "dv/tb/*.svh", "dv/tb/*.f",
+            "dv/perf/*.sv")
+DIRECTORIES = {"multiply": "perf", "rotation": "perf_rot"}
 
 
-def build_bench(build):
-    return verilate(BUILD / f"perf_{build}", "tb_top", FILE_LISTS, BUILDS[build],
-                    ("rtl/**/*.v", "rtl/**/*.vh", "rtl/**/*.sv", "dv/tb/*.svh", "dv/perf/*.sv"))
+def build_bench(build, engine="multiply"):
+    return verilate(BUILD / f"{DIRECTORIES[engine]}_{build}", "tb_top", FILE_LISTS[engine],
+                    BUILDS[build], PATTERNS)
 
 
 def make_case(name, seed):
