@@ -135,6 +135,13 @@ Verification
   In simulation ``a_value`` checks every reducer of the sm_ntt, sm_mac and
   sm_bconv unit benches, but at the top level only one reducer per multiplier
   group, because checking all of them there made the simulation 12 % slower.
+- The coverage exclusions in ``dv/cover/exclusions`` name their lines by
+  number, and ``make coverage`` checks only that a coverage point of the named
+  kind stands on each. An edit that moves the code can therefore leave an
+  exclusion on another line of the same kind. This happened once, when the
+  rotation build added lines to sm_seq: two exclusions sat on the settle state
+  and the parameter check until they were moved back by hand. The lines of
+  every exclusion must be read again after an edit of its file.
 - Branches not covered by ``make coverage`` and not excluded: the saturation
   of the command cycle counter in ``sm_cmd_ring`` (reached only after
   2^32 - 1 cycles, about 12 s at 360 MHz, which no simulation runs), the

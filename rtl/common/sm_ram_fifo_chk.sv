@@ -60,8 +60,10 @@ module sm_ram_fifo_chk #(
   a_topped_up :
   assert property (!ram_empty |-> 32'(pending) + 32'(out_valid && out_ready) == 2);
 
-  c_full :
-  cover property (!in_ready);
+  // sm_bconv_wr's credits keep this FIFO two entries short of full, so the
+  // cover point is the RAM in use rather than a full FIFO
+  c_ram_used :
+  cover property (!ram_empty);
   c_two_arrive :
   cover property (out_valid && out_ready && !tail_valid && pending == 2'd1 && in_valid && ram_empty);
 
