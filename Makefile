@@ -164,7 +164,7 @@ formal-all:
 	SM_FORMAL_ALL=1 JOBS=$(JOBS) $(PYTHON) -m pytest -q -p no:cacheprovider dv/formal/test_formal.py
 
 util:
-	cd dv/tests && $(PYTHON) run_util.py
+	cd dv/tests && JOBS=$(JOBS) $(PYTHON) run_util.py
 
 e2e:
 	cd dv/tests && JOBS=$(JOBS) $(PYTHON) run_e2e.py
