@@ -68,6 +68,15 @@ def main():
                 print(f"FAIL {output['file']}: {wrong} of {ps.n} slots wrong{note}")
                 failed += 1
                 continue
+        # the final sum of a circuit decodes to its plaintext evaluation
+        if "slots" in output:
+            wrong = int(np.count_nonzero(decode(plain, ps.t) != np.array(output["slots"])))
+            note = ", slots equal the plaintext evaluation"
+            if wrong:
+                print(f"FAIL {output['file']}: {wrong} of {ps.n} slots differ from the "
+                      f"plaintext evaluation")
+                failed += 1
+                continue
         print(f"PASS {output['file']}: noise budget {budget} bits{note}")
         passed += 1
 

@@ -27,7 +27,9 @@ It may give a plaintext ("slots", or "small" coefficients, the default at l = 1)
 "out_offset", the output's place in limbs from ADDR_A (0 is in place). A command that
 the engine must reject gets a doorbell of its own between "count" and "ring_traffic 1
 1", which checks that only its descriptor fetch and its record went to memory, and a
-"resume".
+"resume". A rotation spec with "circuit": {"kind": "rotate_sum"} builds the
+rotate-and-sum circuit of case.build_rotate_sum on its first set instead of
+"commands".
 
 In ops.txt, addresses and the submit tail are hex and every count is decimal. A
 "prime I P" line gives prime-table entry I (decimal) and its prime P (hex). An

@@ -899,3 +899,24 @@ def test_rotation_validation():
     assert run(addr=(6, first["key"] + 4)) == 2
     assert run(addr=(8, first["out"] + 0x100)) == 2
     assert run(bases=31 | 2 << 16) == 2
+
+
+def test_rotate_sum_circuit(tmp_path):
+    """The end-to-end rotation circuit at its own size replays from its files and decrypts
+    after eleven ROTATE commands, one CONJ and twelve additions at l = 8."""
+    with open(os.path.join(HERE, "..", "tests", "cases", "rot_e2e_seed01.json")) as handle:
+        spec = json.load(handle)
+    builder = case.build(spec)
+    case.write(builder, str(tmp_path), "rot_e2e_seed01", model_dumps=True)
+    ops = [builder.commands[i]["opcode"] for i in range(len(builder.commands))]
+    assert ops == [galois.OP_ROTATE] * 11 + [galois.OP_CONJ]
+    assert [c["word"] for c in builder.commands[:11]] == [1 << k for k in range(11)]
+    assert sum(line.startswith("add ") for line in builder.ops) == 2 * 12
+    rows = case.decrypt_outputs(builder)
+    assert len(rows) == 13 and all(ok for _, ok, _ in rows)
+    assert rows[-1][0] == "final.hex" and rows[-1][2] > 0
+    final = builder.outputs[-1]
+    assert len(set(final["slots"])) == 1
+    replay(str(tmp_path))
+    result = decrypt_check(str(tmp_path))
+    assert result.returncode == 0 and "13 passed, 0 failed" in result.stdout, result.stdout

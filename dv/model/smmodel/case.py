@@ -10,7 +10,7 @@ from .arith import find_primes
 from .batch import PLAIN_T, decode, encode, rotate_slots
 from .bfv import (add_ciphertexts, decrypt, encrypt, plain_add, plain_mul, relin_key, ternary)
 from .engine import Machine
-from .galois import (OP_GALOIS, OP_ROTATE, automorphism, galois_element, galois_valid,
+from .galois import (OP_CONJ, OP_GALOIS, OP_ROTATE, automorphism, galois_element, galois_valid,
                      step_word)
 from .layout import (DESCRIPTOR_BYTES, OPCODES, OP_MUL_RELIN, PAGE, PRIME_STRIDE,
                      RECORD_BYTES, REG_CMD_BASE_HI, REG_CMD_BASE_LO, REG_CMD_LOG2SIZE,
@@ -370,6 +370,10 @@ def build(spec, seed=None, trace_workspace=False):
     builder.dumps = {}
     kind = spec.get("plaintext", "uniform")
 
+    if builder.rotation and "circuit" in spec:
+        build_rotate_sum(builder, spec["circuit"])
+        return builder
+
     if "circuit" in spec:
         build_circuit(builder, spec["circuit"])
         return builder
@@ -500,6 +504,120 @@ def build_rotation(builder):
     builder.ops.append("end")
 
 
+def chained_rotation(builder, opcode, word, source):
+    """A ROTATE or CONJ command that reads a ciphertext already placed in memory."""
+    s = source["set"]
+    ps = builder.sets[s]
+    g = galois_element(opcode, word, ps.n)
+    out_address = builder.alloc(2 * ps.l * 4 * ps.n)
+    addr_b = int(builder.rng.integers(0, 1 << 62))
+    reserved = [int(v) for v in builder.rng.integers(0, 1 << 32, size=5)]
+    index = len(builder.commands)
+    tag = TAG_BASE + (builder.seed & 0xFF) * 256 + index
+    command = dict(index=index, opcode=opcode, set=s, tag=tag,
+                   a=dict(address=source["address"]), b=dict(address=addr_b),
+                   key=rotation_key_address(builder, s, g), out=out_address, polys=2,
+                   word=word, reserved=reserved, bad=False, g=g,
+                   slots_in=decode(source["plain"], ps.t),
+                   plain=automorphism(source["plain"], g, ps.t))
+    builder.commands.append(command)
+    return command
+
+
+def rotate_sum_evaluation(slots, t):
+    """Plaintext evaluation of the rotate-and-sum circuit: every slot holds the sum of all."""
+    return np.full(len(slots), int(np.sum(np.asarray(slots, dtype=np.int64) % t)) % t,
+                   dtype=np.int64)
+
+
+def build_rotate_sum(builder, circuit):
+    """Rotate-and-sum on one encrypted batched vector, chained through memory.
+
+    The input x0 encrypts N uniform slot values v. For k = 0 to log2 N - 2 the
+    engine computes y_k = ROTATE(x_k, 2^k) and the testbench adds
+    x_(k+1) = x_k + y_k, so after step k slot i of a row holds the sum of the
+    2^(k+1) slots i, i + 1, ... of that row (indices mod N/2). After the last
+    step (k = log2 N - 2, a step of N/4) every slot of row r holds the sum of
+    row r. The engine then computes z = CONJ(x_(log2 N - 1)), which swaps the
+    rows, and the testbench adds the final ciphertext x_(log2 N - 1) + z, whose
+    every slot holds the sum of all N slots mod t. At N = 2^12 that is eleven
+    ROTATE commands, one CONJ and twelve additions.
+
+    Each command reads the sum that the addition before it wrote, so it is
+    submitted only after that addition. Every command output and every sum is
+    checked word by word, and each command output and the final ciphertext are
+    dumped for decryption.
+    """
+    if circuit.get("kind") != "rotate_sum":
+        raise ValueError(f"unknown rotation circuit {circuit.get('kind')!r}")
+    s = 0
+    ps = builder.sets[s]
+    n, t = ps.n, ps.t
+    slots = builder.rng.integers(0, t, size=n, dtype=np.int64)
+    plain = encode(slots, t)
+    ct = encrypt(ps, builder.secrets[s], plain, builder.rng)
+    source = dict(address=builder.place(ct), plain=plain % t, set=s, ct=None)
+
+    # plan the chain; each stage is the additions before a command, then the command
+    stages = []
+    additions = ([], [], [])
+    for k in range(ps.logn - 1):
+        command = chained_rotation(builder, OP_ROTATE, step_word(1 << k), source)
+        stages.append(additions + (command,))
+        source = builder.xor(source, builder.result(command))
+        additions = _take_additions(builder)
+    row_sums = [int(row.sum()) % t for row in slots.reshape(2, n // 2)]
+    assert np.array_equal(decode(source["plain"], t), np.repeat(row_sums, n // 2)), \
+        "the rotations do not leave the row sums in every slot"
+    command = chained_rotation(builder, OP_CONJ, 0, source)
+    stages.append(additions + (command,))
+    final = builder.xor(source, builder.result(command))
+    final_ops, final_adds, final_checks = _take_additions(builder)
+    evaluation = rotate_sum_evaluation(slots, t)
+    assert np.array_equal(decode(final["plain"], t), evaluation), \
+        "the chained plaintext differs from the plaintext evaluation"
+
+    # run the stages on the model, one doorbell each
+    builder.finish_layout()
+    builder.start_machine()
+    for entry, p in zip(ps.q_entries, ps.q_primes):
+        builder.ops.append(f"prime {entry} {p:x}")
+    for ops, adds, checks, command in stages:
+        builder.ops += ops
+        builder.adds = adds
+        builder.apply_adds()
+        builder.pending_checks = checks
+        builder.submit(command["index"] + 1)
+    builder.ops += final_ops
+    builder.adds = final_adds
+    builder.apply_adds()
+    lines = []
+    for address, size in final_checks:
+        lines += _check_lines(address, builder.machine.read_words(address, size))
+    name = f"check{builder.check_count}.hex"
+    builder.check_files[name] = lines
+    builder.ops.append(f"check {name}")
+
+    # dumps: every command output, then the final sum
+    for command in builder.commands:
+        builder.dump(builder.result(command), 2, f"out{command['index']}.hex")
+        builder.outputs[-1]["rotation"] = dict(
+            op=command["opcode"], word=command["word"], g=command["g"],
+            slots_in=[int(v) for v in command["slots_in"]])
+    builder.dump(final, 2, "final.hex")
+    builder.outputs[-1]["slots"] = [int(v) for v in evaluation]
+    builder.ops.append("end")
+
+
+def _take_additions(builder):
+    """The add ops, additions and checks collected since the last call, and clear them."""
+    taken = (builder.ops[:], builder.adds[:], builder.pending_checks[:])
+    builder.ops = []
+    builder.adds = []
+    builder.pending_checks = []
+    return taken
+
+
 def max_workspace(builder):
     size = rot.workspace_bytes if builder.rotation else workspace_bytes
     return max(size(ps) for ps in builder.sets)
@@ -594,6 +712,8 @@ def decrypt_outputs(builder):
         if "rotation" in output:
             expected = rotate_slots(output["rotation"]["slots_in"], output["rotation"]["g"])
             ok &= bool(np.array_equal(decode(plain, ps.t), expected))
+        if "slots" in output:
+            ok &= bool(np.array_equal(decode(plain, ps.t), output["slots"]))
         rows.append((output["file"], ok, budget))
     return rows
 
