@@ -201,3 +201,24 @@ def test_rot_key_fetch_middle(build, name, resp, rot_bench, make_case, tb_seed, 
     failing, clean = int(found.group(1)), int(found.group(2))
     assert 4 * failing >= clean and 4 * failing <= 3 * clean, \
         f"key read {failing} of {clean} is not in the middle of the fetch, see {log}"
+
+
+# The rotate-and-sum circuit of make rot-e2e on one seed: eleven ROTATE commands
+# and a CONJ chained through testbench additions, and the final sum decoded to
+# the plaintext evaluation.
+@pytest.mark.parametrize("name", [pytest.param("rot_e2e_seed01", marks=[REGRESS, pytest.mark.slow])])
+def test_rot_e2e(name, rot_bench, make_case, tb_seed, sim_timeout, record_property):
+    params = case_spec(name)["sets"][0]
+    l, dnum, logn = params["l"], params["dnum"], params["logn"]
+    alpha = -(-l // dnum)
+    butterflies = (3 * dnum + 2) * (l + alpha) * (1 << logn) // 2 * logn
+    rotations = logn - 1
+    record_property("estimated_cycles", int(1.5 * (rotations + 1) * butterflies / 16))
+    binary = rot_bench("default")
+    case_dir = make_case(name, tb_seed)
+    log = BUILD / "tb_rot_default" / f"{name}_s{tb_seed}.log"
+    simulate(binary, log, [f"+case={case_dir}"] + seed_args(tb_seed), sim_timeout)
+    decrypt_log = log.with_suffix(".decrypt.log")
+    decrypt(case_dir, decrypt_log)
+    assert re.search(r"^PASS final\.hex: .*plaintext evaluation$", decrypt_log.read_text(), re.M), \
+        f"the final sum was not compared with the plaintext evaluation, see {decrypt_log}"
