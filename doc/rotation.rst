@@ -141,3 +141,20 @@ Registers
 The register map is that of the multiply engine. ``ID`` reads ``0x53520100``
 on the rotation engine. ``BUILD`` and every other register have the same
 fields and behaviour.
+
+Example: summing the slots
+--------------------------
+
+A common use of rotations is the sum of an encrypted vector. Let x0 encrypt N
+slot values. For k = 0 to log2 N - 2 we rotate x_k by 2^k and add the result
+to x_k, which gives x_(k+1). After step k, slot i of a row holds the sum of
+the 2^(k+1) slots from slot i on in that row (indices mod N/2). After the last
+step, a rotation by N/4, every slot of a row holds the sum of its row. A CONJ
+of that ciphertext swaps the rows, and adding it back leaves the sum of all N
+slots mod t in every slot.
+
+At N = 2^12 this is eleven ROTATE commands (steps 1, 2, 4 up to 1,024), one
+CONJ and twelve additions, and every command needs the Galois key of its own
+g. Each command reads the sum that the addition before it wrote, so the host
+submits it only after that addition. For example with row sums 40,000 and
+30,000 at t = 65,537, every slot of the result holds 70,000 - 65,537 = 4,463.

@@ -787,6 +787,25 @@ is below t^2 and a plaintext with uniform slots would not decrypt, so those
 commands draw plaintext coefficients from -8 to 8 and decode their slots from
 them.
 
+The end-to-end target of the rotation engine is a rotate-and-sum circuit
+(``rot_e2e_seed01``, defined in ``build_rotate_sum`` of ``case.py`` and shown
+in the example of ``rotation.rst``). At N = 2^12, eight q primes, dnum = 2 and
+t = 65,537 it encrypts N uniform slot values, runs eleven ROTATE commands
+(steps 1, 2, 4 up to N/4) and one CONJ, and adds each command's output to its
+input in the testbench, so that every command reads the sum that the addition
+before it wrote. The bench compares every output and every sum word for word,
+and ``decrypt_check.py`` decrypts and decodes every output and the final sum,
+whose slots must all equal the sum of the input slots mod t. On seed 1
+``gen_case.py`` reports a noise budget of 217 bits after the first command and
+206 bits in the final sum, so the twelve key switchings and additions at l = 8
+decrypt with a wide margin. ``test_model.py`` builds the case, replays it from
+its files and decrypts it. ``dv/tests/run_rot_e2e.py`` runs twenty fixed seeds
+as parallel jobs (``JOBS``, two by default), prints the seeds that decrypt and
+decode to the plaintext evaluation against the target of 19 of 20, lists every
+miss, and ends with ``N passed, M failed``. ``test_rot_e2e`` runs seed 1 in
+``make regress``. It joins CI once the run time of CI has been measured again
+on two cores with it included.
+
 The cycle estimates below are 1.5 times the butterfly bound of the valid
 commands at the build's butterflies. Runs marked regress are left to the long
 regression (``pytest -m regress``), and every feature keeps a run outside it.
@@ -844,6 +863,12 @@ regression (``pytest -m regress``), and every feature keeps a run outside it.
      - Every output offset of 1 to 7 limbs from ``ADDR_A`` and from c1, and
        in place, at l = 8
      - 4.2 M
+     - yes
+   * - ``test_rot_e2e`` (``rot_e2e_seed01``) on default
+     - The rotate-and-sum circuit on one seed, eleven ROTATE commands and a
+       CONJ chained through testbench additions, decoded to the plaintext
+       evaluation
+     - 2.65 M
      - yes
    * - ``rot_steps``, ``rot_two_sets``, ``rot_l8_d2``, ``rot_overlap`` on
        other builds
