@@ -203,9 +203,7 @@ def test_rot_key_fetch_middle(build, name, resp, rot_bench, make_case, tb_seed, 
         f"key read {failing} of {clean} is not in the middle of the fetch, see {log}"
 
 
-# The rotate-and-sum circuit of make rot-e2e on one seed: eleven ROTATE commands
-# and a CONJ chained through testbench additions, and the final sum decoded to
-# the plaintext evaluation.
+# rotate-and-sum circuit of run_rot_e2e.py, one seed
 @pytest.mark.parametrize("name", [pytest.param("rot_e2e_seed01", marks=[REGRESS, pytest.mark.slow])])
 def test_rot_e2e(name, rot_bench, make_case, tb_seed, sim_timeout, record_property):
     params = case_spec(name)["sets"][0]
