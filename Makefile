@@ -37,7 +37,7 @@ endif
 vl_g    = $(foreach g,$(G_$(1)),-G$(g))
 slang_g = $(foreach g,$(G_$(1)),-G $(g))
 
-.PHONY: all lint lint-format format elab test regress test-unit test-top coverage formal formal-all e2e util synth pnr gls mutants clean ci
+.PHONY: all lint lint-format format elab test regress test-unit test-top coverage formal formal-all e2e rot-e2e util synth pnr gls mutants clean ci
 
 all: lint elab test
 
@@ -168,6 +168,9 @@ util:
 
 e2e:
 	cd dv/tests && JOBS=$(JOBS) $(PYTHON) run_e2e.py
+
+rot-e2e:
+	cd dv/tests && JOBS=$(JOBS) $(PYTHON) run_rot_e2e.py
 
 # bottom-up, four unit runs side by side (about 3 GB each at most), mapped
 # with the ABC area script, which takes a quarter of the time on multipliers

@@ -19,15 +19,16 @@ Rotation engine
 ---------------
 
 - ``sm_rot_top`` runs ROTATE, CONJ and GALOIS end to end, bit-exact and
-  decrypting to the rotated slots, in the 13 rotation tests that CI runs
-  (``make test``, ``dv/tests/test_rot.py``). These measurements and checks of
-  the rotation engine have not been made yet: ROTATE at N = 2^14, l = 8,
-  dnum = 2 against its butterfly bound with sm_ntt's idle cycles, the
-  twenty-seed rotate-and-sum circuit, ``make synth`` of ``sm_rot_top`` and of
-  ``sm_top`` after the rotation options were added (only a coarse Yosys count
-  of sm_top at the reduced build, 15,771 word-level cells before and after,
-  was made), cover points for the rotation corners, and the layout of
-  sm_auto.
+  decrypting to the rotated slots, in the 13 rotation items of ``make test``
+  and the 19 more of ``make regress``. ROTATE meets its utilization target
+  and the rotate-and-sum circuit its end-to-end target (README). These checks
+  of the rotation engine have not been made yet: ``make synth`` of
+  ``sm_rot_top``, and of ``sm_top`` after the rotation options were added
+  (only a coarse Yosys count of sm_top at the reduced build was made, 15,771
+  word-level cells before and after), cover points for the rotation corners,
+  and the layout of sm_auto. The one-seed run of the rotate-and-sum circuit
+  (``test_rot_e2e``) is in ``make regress`` only, because it was added after
+  the last two-core measurement of CI.
 - The bounded rotation tasks of the read-before-write proof (``rot_slot`` and
   ``rot_limb``, 40 cycles from reset) run only in ``make formal-all``. At 40
   cycles they reach the hoisted key loads and the first AUTO of c1, not MODUP,
