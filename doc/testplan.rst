@@ -883,8 +883,7 @@ regression (``pytest -m regress``), and every feature keeps a run outside it.
      - 0.1 to 0.9 M each
      - yes
 
-No run of ``test_rot.py`` has passed yet: ``sm_rot_top`` is not in the
-repository, so every run fails at its build. The bench side was checked with
-a Verilator lint of tb_top with ``SM_ROT_TOP`` defined against a port-only
-stand-in that is not kept, and the ``count`` and ``ring_traffic`` steps with a
-failing command on ``sm_top``.
+Every item of ``test_rot.py`` passes on ``sm_rot_top``: the 13 that
+``make test`` runs in a two-core run of ``.ci/run``, and the other 18 in a
+run of ``pytest -m regress dv/tests/test_rot.py`` made before the
+rotate-and-sum item was added, which passed on its own.
