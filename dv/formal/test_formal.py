@@ -14,6 +14,9 @@ ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "formal"
 JOBS = os.environ.get("JOBS", "4")
 
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+from run import locate, read_table  # noqa: E402
+
 
 BATCH = 24
 
@@ -171,20 +174,16 @@ def test_cmd_ring():
 
 
 def write_mutant(mutant, module, path):
-    """Writes the row's fault into a copy of its file, with the module renamed to MODULE_mutant."""
-    table = (ROOT / "dv/mutants/mutants.tsv").read_text().splitlines()
-    columns = table[0].split("\t")
-    row = next(dict(zip(columns, line.split("\t"))) for line in table[1:]
-               if line.split("\t")[0] == mutant)
+    """Writes the row's fault into a copy of its file, with the module renamed to MODULE_mutant.
+
+    The line is found as the mutant runner finds it, so that both apply the
+    same fault when the text stands on more than one line."""
+    row = next(row for row in read_table() if row["id"] == mutant)
     lines = (ROOT / row["file"]).read_text().split("\n")
-    found = [i for i, line in enumerate(lines) if line.strip() == row["old"].strip()]
-    assert found, f"{mutant}: its old text is no longer in {row['file']}"
-    # the drawn line if it still holds the text, else the only line that does
-    at = int(row["line"]) - 1
-    if at not in found:
-        assert len(found) == 1, f"{mutant}: its old text is on {len(found)} lines of {row['file']}"
-        at = found[0]
-    lines[at] = re.match(r"\s*", lines[at]).group() + row["new"].strip()
+    where = locate(lines, row)
+    assert where is not None, f"{mutant}: its old text is no longer in {row['file']}"
+    first, count, _ = where
+    lines[first:first + count] = [re.match(r"\s*", lines[first]).group() + row["new"].strip()]
     text, renamed = re.subn(rf"^module {module}\b", f"module {module}_mutant", "\n".join(lines),
                             count=1, flags=re.M)
     assert renamed == 1, f"{mutant}: no module {module} in {row['file']}"
