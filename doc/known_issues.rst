@@ -107,19 +107,21 @@ Verification
   2.1, the reducer range proof 0.7 and the command ring proof 0.4. It ran for
   52 minutes of wall time, on a shared 8-core machine at a load average of
   about 18.
-- CI has not been shown to meet its aim of half an hour, and on two cores it
-  will miss it. CI runs the subset of the suite that ``make test`` selects, 88
-  of the 191 items, and leaves the rest to ``make regress``, which no CI run
-  includes. In a run of ``.ci/run`` on a clean clone pinned to two cores of a
-  shared 8-core machine (``taskset -c 0,1``), lint and elab side by side took
-  1.1 minutes, ``make test COVERAGE=1`` took 35.1 minutes of wall time and
-  38.9 minutes of CPU time (``python3 dv/tests/cpu_report.py``), ``formal``
-  24.1 minutes and ``mutants`` 18.1, and the whole run passed in 78.4 minutes.
-  The two cores were shared with other jobs during that run. In runs in
-  the working tree on the same machine, ``make lint`` took 0.8 minutes of CPU
-  time, ``make elab`` 0.3, ``make formal JOBS=1`` 18.5 and
-  ``make mutants JOBS=1`` 29.8, so the content of CI comes to about 90 CPU
-  minutes, or at least 45 minutes on two cores.
+- CI has not been shown to pass within 100 minutes on two cores in one run,
+  and it misses its aim of half an hour there. A run of ``.ci/run`` on a clean
+  clone pinned to cores 0 and 1, with every other process of the machine
+  moved to cores 2 to 7, took 1.7 minutes for lint and elab side by side,
+  33.7 minutes for the 102 test items with coverage and 20.1 minutes for
+  ``make formal``, 60.5 minutes of ``make ci`` in all before the mutants
+  stopped on a full disk. Its coverage report failed on two exclusions whose
+  lines had moved and on a cover point that the FIFO's credits rule out, and
+  the ``bconv_equiv`` proof could not place m32, whose text now stands on two
+  lines. The later commits fix all four, and the coverage report and the
+  proof pass on them. An earlier two-core run, before the rotation tests,
+  took 18.1 minutes for 35 mutant rows, so the whole run is expected at
+  about 80 minutes, which has still to be shown. CI has not been timed on
+  eight cores with its present content. A CI run also needs about 15 GB of
+  disk, 8 GB of it for the build folders of the mutants.
 - The command-ring progress proof assumes that sm_dma and sm_seq answer every
   request. That sm_seq completes every command is shown in simulation only.
   The simulation checks the bound in the engine's own cycles, not the bound in
