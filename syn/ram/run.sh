@@ -7,7 +7,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build="$root/build/syn/ram_check"
 mkdir -p "$build"
 
-if ! verilator --binary --timing --assert -j 2 -Wno-fatal -DSM_ASAP7_MACROS \
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal -DSM_ASAP7_MACROS -I"$root/syn/ram" \
   --top-module tb_ram_map --Mdir "$build/obj" -o tb_ram_map \
   "$root/rtl/common/sm_ram_sp.v" "$root/rtl/common/sm_ram_1r1w.v" \
   "$root/rtl/common/sm_fifo.v" "$root/rtl/common/sm_ram_fifo.v" \

@@ -35,26 +35,11 @@ module tb_ram_case #(
       .rdata(rdata)
   );
 
-  logic            [WIDTH-1:0] model        [DEPTH];
-  logic            [WIDTH-1:0] expect_data;
-  logic                        expect_valid;
-  longint unsigned             state;
+  logic [WIDTH-1:0] model        [DEPTH];
+  logic [WIDTH-1:0] expect_data;
+  logic             expect_valid;
 
-  function automatic longint unsigned next_random();
-    state = state ^ (state << 13);
-    state = state ^ (state >> 7);
-    state = state ^ (state << 17);
-    return state;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int i = 0; i < WIDTH; i += 64) begin
-      longint unsigned bits = next_random();
-      for (int j = 0; j < 64 && i + j < WIDTH; j++) word[i+j] = bits[j];
-    end
-    return word;
-  endfunction
+  `include "tb_ram_random.svh"
 
   initial begin
     state = SEED * 64'h9E3779B97F4A7C15 + 1;
@@ -156,26 +141,11 @@ module tb_regfile_case #(
       .rdata(rdata)
   );
 
-  logic            [WIDTH-1:0] model        [DEPTH];
-  logic            [WIDTH-1:0] expect_data;
-  logic                        expect_valid;
-  longint unsigned             state;
+  logic [WIDTH-1:0] model        [DEPTH];
+  logic [WIDTH-1:0] expect_data;
+  logic             expect_valid;
 
-  function automatic longint unsigned next_random();
-    state = state ^ (state << 13);
-    state = state ^ (state >> 7);
-    state = state ^ (state << 17);
-    return state;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int i = 0; i < WIDTH; i += 64) begin
-      longint unsigned bits = next_random();
-      for (int j = 0; j < 64 && i + j < WIDTH; j++) word[i+j] = bits[j];
-    end
-    return word;
-  endfunction
+  `include "tb_ram_random.svh"
 
   initial begin
     state = SEED * 64'h9E3779B97F4A7C15 + 1;
@@ -316,26 +286,11 @@ module tb_fifo_case #(
 
   assign pair_valid = in_valid && ref_ready;
 
-  logic            [WIDTH-1:0] queue    [$];
-  longint unsigned             state;
-  int                          in_rate;
-  int                          out_rate;
+  logic [WIDTH-1:0] queue    [$];
+  int               in_rate;
+  int               out_rate;
 
-  function automatic longint unsigned next_random();
-    state = state ^ (state << 13);
-    state = state ^ (state >> 7);
-    state = state ^ (state << 17);
-    return state;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int i = 0; i < WIDTH; i += 64) begin
-      longint unsigned bits = next_random();
-      for (int j = 0; j < 64 && i + j < WIDTH; j++) word[i+j] = bits[j];
-    end
-    return word;
-  endfunction
+  `include "tb_ram_random.svh"
 
   initial begin
     state = SEED * 64'h9E3779B97F4A7C15 + 1;
