@@ -15,15 +15,10 @@ foreach netlist $::env(SM_NETLIST) {
   read_verilog $netlist
 }
 link_design $top
-read_sdc $::env(SM_SDC)
 
-# The reset net has no buffer tree before placement, so its fanout of
-# thousands of flops would swamp the report. We time data paths only and
-# leave the reset to the placed design.
-set reset_ports [get_ports -quiet rst_n]
-if { [llength $reset_ports] > 0 } {
-  set_false_path -from $reset_ports
-}
+# ideal reset driver before placement, see the SDC
+set sm_ideal_reset 1
+read_sdc $::env(SM_SDC)
 
 # liberty area per cell type, cached
 array set cell_area {}
