@@ -359,11 +359,13 @@ On SLVERR or DECERR on any beat or write response, the first one since the
 command's descriptor fetch started is captured into ``ERR_INFO`` and
 ``ERR_ADDR`` with the address of the failing burst. A read error and a write
 error in the same cycle capture the read. The engine then stops issuing
-bursts and cancels every pass that has not finished. Write bursts whose address
-was issued still send all their data beats. Once every outstanding burst has its
-last read beat or write response and every unit is idle, the engine writes the
-``AXI_ERROR`` record. No write to the output region is issued after the error
-is seen, so the output region holds either old data or part of the new result.
+bursts and cancels every pass that has not finished. Bursts that it queued
+before it captured the error, at most three writes and four reads, are still
+presented after the handshake of the failing beat or response, and every write
+burst sends all its data beats. Those writes carry finished results, so the
+output region holds either old data or part of the new result. Once every
+outstanding burst has its last read beat or write response and every unit is
+idle, the engine writes the ``AXI_ERROR`` record.
 
 An error on a descriptor fetch ends that ring entry with an ``AXI_ERROR`` record
 whose tag is zero. An error on a completion record write sets ``STATUS.FATAL``
