@@ -90,11 +90,12 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk`` and resets the whole block,
 both AXI interfaces included. It has the meaning of AXI ``ARESETn`` for both
 interfaces. The other end of each interface must be reset in the same cycles.
-While ``rst_n`` is low every ``VALID`` the block drives is low and every
-``READY`` it drives is low. Transfers in flight when reset is asserted are
-dropped on both sides, so a memory or host that is not reset with the block may
-see a burst cut short. The first cycle with ``rst_n`` high may carry a new
-transfer on any interface, and the block accepts it.
+From the first rising edge of ``clk`` that samples ``rst_n`` low, every
+``VALID`` and every ``READY`` that the block drives is low until the edge that
+samples it high. Transfers in flight when reset is asserted are dropped on both
+sides, so a memory or host that is not reset with the block may see a burst cut
+short. The first cycle with ``rst_n`` high may carry a new transfer on any
+interface, and the block accepts it.
 
 After reset every register reads as its reset value in the register map, the
 rings are empty, no parameter set is valid and the prime table and constant RAM
