@@ -461,11 +461,12 @@ Every burst is INCR with full-width beats and all byte strobes set. A burst has
 so no burst crosses a 4 KiB boundary. A descriptor fetch is one burst of two
 beats (four at 128 bits) and a record write is one burst of one beat (two).
 Read IDs and write IDs each come from a pool of 32, and at most 32 bursts are
-outstanding per direction. Write beats follow the order of the write addresses,
-and the data of a burst may be offered before its address is accepted. Read
-data may be returned in any order across IDs and interleaved between IDs, and
-write responses in any order. Results do not depend on latency, backpressure or
-the order of completion.
+outstanding per direction. No ID is used again before the burst that holds it
+has its last read beat or its write response. Write beats follow the order of
+the write addresses, and the data of a burst may be offered before its address
+is accepted. Read data may be returned in any order across IDs and interleaved
+between IDs, and write responses in any order. Results do not depend on
+latency, backpressure or the order of completion.
 
 A workspace limb is read only after every write to it has its write response.
 A command's completion record is written only after every write of the command
