@@ -468,10 +468,10 @@ is accepted. Read data may be returned in any order across IDs and interleaved
 between IDs, and write responses in any order. Results do not depend on
 latency, backpressure or the order of completion.
 
-A workspace limb is read only after every write to it has its write response.
-A command's completion record is written only after every write of the command
-has its response, and the next descriptor is fetched only after the record's
-write response. A host may therefore chain commands through memory.
+A command reads a workspace limb only after it has written it, and only after
+every write to it has its write response. A command's completion record is
+written only after every write of the command has its response, and the next
+descriptor is fetched only after the record's write response. A host may therefore chain commands through memory.
 
 Arithmetic
 ----------
