@@ -470,8 +470,9 @@ latency, backpressure or the order of completion.
 
 A command reads a workspace limb only after it has written it, and only after
 every write to it has its write response. A command's completion record is
-written only after every write of the command has its response, and the next
-descriptor is fetched only after the record's write response. A host may therefore chain commands through memory.
+written only after every write of the command has its response and every read
+its last beat, and the next descriptor is fetched only after the record's write
+response. A host may therefore chain commands through memory.
 
 Arithmetic
 ----------
