@@ -329,8 +329,8 @@ Bytes   Field        Description
 ======= ============ =============================================================
 0-3     ``TAG``      Tag of the descriptor
 4-7     ``INFO``     ``[15:0]`` ring index of the command, ``[23:16]`` status
-8-11    ``CYCLES``   Cycles from the descriptor fetch request to the first cycle of
-                     the record write request, saturating at 2^32 - 1
+8-11    ``CYCLES``   The cycle of the record's first ``AWVALID`` minus the cycle of
+                     the descriptor's first ``ARVALID``, saturating at 2^32 - 1
 12-15   ``ERR_LO``   Failing address bits 31:0 (AXI error), else 0
 16-19   ``ERR_HI``   Failing address upper bits, else 0
 20-23   ``ERR``      ``ERR_INFO`` value for this command, else 0
