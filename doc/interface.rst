@@ -286,7 +286,8 @@ Descriptor
 ======= ============ =============================================================
 Bytes   Field        Description
 ======= ============ =============================================================
-0-3     ``OP``       ``[7:0]`` opcode (1 MUL, 2 MUL_RELIN), ``[10:8]`` parameter set
+0-3     ``OP``       ``[7:0]`` opcode (1 MUL, 2 MUL_RELIN), ``[10:8]`` parameter set,
+                     ``[31:11]`` ignored
 4-7     ``TAG``      Host tag, copied to the record
 8-15    ``ADDR_A``   Ciphertext a: a0 limbs, then a1 limbs
 16-23   ``ADDR_B``   Ciphertext b: b0 limbs, then b1 limbs
@@ -328,7 +329,8 @@ engine advances ``CPL_TAIL``, sets ``IRQ_STATUS.RECORD`` and advances
 Bytes   Field        Description
 ======= ============ =============================================================
 0-3     ``TAG``      Tag of the descriptor
-4-7     ``INFO``     ``[15:0]`` ring index of the command, ``[23:16]`` status
+4-7     ``INFO``     ``[15:0]`` ring index of the command, ``[23:16]`` status,
+                     ``[31:24]`` zero
 8-11    ``CYCLES``   The cycle of the record's first ``AWVALID`` minus the cycle of
                      the descriptor's first ``ARVALID``, saturating at 2^32 - 1
 12-15   ``ERR_LO``   Failing address bits 31:0 (AXI error), else 0
