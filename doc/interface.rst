@@ -254,7 +254,8 @@ with that B handshake or later sees the change. Values that the engine moves
 on its own, such as ``STATUS.RUNNING``, ``CMD_HEAD``, ``CPL_TAIL``, the error
 registers and the ``IRQ_STATUS`` bits it sets, are read as they stand in the
 cycle after the AR handshake, with no fixed timing against the write that
-started them.
+started them. Each moves within four cycles of the event that moves it: the
+record's write response, the descriptor fetch, or the failing beat or response.
 
 The refusal of a table access while active uses the state seen by a
 ``STATUS`` read taken with the access. A write is refused when ``ACTIVE`` is
