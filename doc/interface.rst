@@ -279,7 +279,9 @@ one at a time and complete in ring order.
 
 A doorbell written while a command runs is taken into account once that
 command completes. Writing the same tail value again has no effect. Clearing
-``ENABLE`` stops fetching after the running command completes.
+``ENABLE`` stops fetching after the running command completes. A descriptor
+fetch whose ``ARVALID`` comes within four cycles after the clearing write takes
+effect may still be made, and its command runs.
 
 Descriptor
 ~~~~~~~~~~
