@@ -208,9 +208,9 @@ Offset Name           Value (every value below p unless noted)
 +0x1C  reserved       Reads zero
 ====== ============== =========================================================
 
-Here P is the product of the set's P primes. An entry therefore belongs to one
-N and one parameter set. The host gives each set its own entries where values
-differ.
+Each word keeps all 32 bits. Here P is the product of the set's P primes. An
+entry therefore belongs to one N and one parameter set. The host gives each set
+its own entries where values differ.
 
 Access rules while active
 ~~~~~~~~~~~~~~~~~~~~~~~~~
