@@ -151,8 +151,10 @@ Offset      Name               Access Reset      Description
 =========== ================== ====== ========== =============================================
 
 Index registers hold ``log2size`` bits. The upper bits of a written index are
-ignored and read as zero. Ring base registers take effect when the ring is
-next accessed. They must not be changed while the engine is active.
+ignored and read as zero. A write to a ``*_LOG2SIZE`` clears the bits of both
+indices of that ring at and above the new size. Ring base registers take effect
+when the ring is next accessed. They must not be changed while the engine is
+active.
 
 ``STATUS.ACTIVE`` is set while any submitted command has no completion record
 written: from the cycle after a ``CMD_TAIL`` write that makes ``CMD_HEAD`` and
