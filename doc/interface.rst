@@ -171,8 +171,9 @@ halting and errors below.
 prime-table registers keep only their defined fields, and reserved words read
 zero. A ``*_LOG2SIZE`` above 12 reads back as written and acts as 12. The
 refusal rule below covers the whole ``SET``, ``PRIME`` and ``CONST`` ranges,
-reserved words included. The register slave takes a write only when it has both
-its address and its data, and handles one write and one read at a time.
+reserved words included. The slave raises ``AWREADY`` and ``WREADY`` together,
+in a cycle in which ``AWVALID`` and ``WVALID`` are both high. It handles one
+write and one read at a time.
 
 Parameter set registers
 ~~~~~~~~~~~~~~~~~~~~~~~
