@@ -90,11 +90,12 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk`` and resets the whole block,
 both AXI interfaces included. It has the meaning of AXI ``ARESETn`` for both
 interfaces. The other end of each interface must be reset in the same cycles.
-While ``rst_n`` is low every ``VALID`` the block drives is low and every
-``READY`` it drives is low. Transfers in flight when reset is asserted are
-dropped on both sides, so a memory or host that is not reset with the block may
-see a burst cut short. The first cycle with ``rst_n`` high may carry a new
-transfer on any interface, and the block accepts it.
+From the first rising edge of ``clk`` that samples ``rst_n`` low, every
+``VALID`` and every ``READY`` that the block drives is low until the edge that
+samples it high. Transfers in flight when reset is asserted are dropped on both
+sides, so a memory or host that is not reset with the block may see a burst cut
+short. The first cycle with ``rst_n`` high may carry a new transfer on any
+interface, and the block accepts it.
 
 After reset every register reads as its reset value in the register map, the
 rings are empty, no parameter set is valid and the prime table and constant RAM
@@ -150,8 +151,10 @@ Offset      Name               Access Reset      Description
 =========== ================== ====== ========== =============================================
 
 Index registers hold ``log2size`` bits. The upper bits of a written index are
-ignored and read as zero. Ring base registers take effect when the ring is
-next accessed. They must not be changed while the engine is active.
+ignored and read as zero. A write to a ``*_LOG2SIZE`` clears the bits of both
+indices of that ring at and above the new size. Ring base registers take effect
+when the ring is next accessed. They must not be changed while the engine is
+active.
 
 ``STATUS.ACTIVE`` is set while any submitted command has no completion record
 written: from the cycle after a ``CMD_TAIL`` write that makes ``CMD_HEAD`` and
@@ -168,8 +171,9 @@ halting and errors below.
 prime-table registers keep only their defined fields, and reserved words read
 zero. A ``*_LOG2SIZE`` above 12 reads back as written and acts as 12. The
 refusal rule below covers the whole ``SET``, ``PRIME`` and ``CONST`` ranges,
-reserved words included. The register slave takes a write only when it has both
-its address and its data, and handles one write and one read at a time.
+reserved words included. The slave raises ``AWREADY`` and ``WREADY`` together,
+in a cycle in which ``AWVALID`` and ``WVALID`` are both high. It handles one
+write and one read at a time.
 
 Parameter set registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -207,9 +211,9 @@ Offset Name           Value (every value below p unless noted)
 +0x1C  reserved       Reads zero
 ====== ============== =========================================================
 
-Here P is the product of the set's P primes. An entry therefore belongs to one
-N and one parameter set. The host gives each set its own entries where values
-differ.
+Each word keeps all 32 bits. Here P is the product of the set's P primes. An
+entry therefore belongs to one N and one parameter set. The host gives each set
+its own entries where values differ.
 
 Access rules while active
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -253,7 +257,8 @@ with that B handshake or later sees the change. Values that the engine moves
 on its own, such as ``STATUS.RUNNING``, ``CMD_HEAD``, ``CPL_TAIL``, the error
 registers and the ``IRQ_STATUS`` bits it sets, are read as they stand in the
 cycle after the AR handshake, with no fixed timing against the write that
-started them.
+started them. Each moves within four cycles of the event that moves it: the
+record's write response, the descriptor fetch, or the failing beat or response.
 
 The refusal of a table access while active uses the state seen by a
 ``STATUS`` read taken with the access. A write is refused when ``ACTIVE`` is
@@ -277,7 +282,9 @@ one at a time and complete in ring order.
 
 A doorbell written while a command runs is taken into account once that
 command completes. Writing the same tail value again has no effect. Clearing
-``ENABLE`` stops fetching after the running command completes.
+``ENABLE`` stops fetching after the running command completes. A descriptor
+fetch whose ``ARVALID`` comes within four cycles after the clearing write takes
+effect may still be made, and its command runs.
 
 Descriptor
 ~~~~~~~~~~
@@ -285,7 +292,8 @@ Descriptor
 ======= ============ =============================================================
 Bytes   Field        Description
 ======= ============ =============================================================
-0-3     ``OP``       ``[7:0]`` opcode (1 MUL, 2 MUL_RELIN), ``[10:8]`` parameter set
+0-3     ``OP``       ``[7:0]`` opcode (1 MUL, 2 MUL_RELIN), ``[10:8]`` parameter set,
+                     ``[31:11]`` ignored
 4-7     ``TAG``      Host tag, copied to the record
 8-15    ``ADDR_A``   Ciphertext a: a0 limbs, then a1 limbs
 16-23   ``ADDR_B``   Ciphertext b: b0 limbs, then b1 limbs
@@ -327,9 +335,10 @@ engine advances ``CPL_TAIL``, sets ``IRQ_STATUS.RECORD`` and advances
 Bytes   Field        Description
 ======= ============ =============================================================
 0-3     ``TAG``      Tag of the descriptor
-4-7     ``INFO``     ``[15:0]`` ring index of the command, ``[23:16]`` status
-8-11    ``CYCLES``   Cycles from the descriptor fetch request to the first cycle of
-                     the record write request, saturating at 2^32 - 1
+4-7     ``INFO``     ``[15:0]`` ring index of the command, ``[23:16]`` status,
+                     ``[31:24]`` zero
+8-11    ``CYCLES``   The cycle of the record's first ``AWVALID`` minus the cycle of
+                     the descriptor's first ``ARVALID``, saturating at 2^32 - 1
 12-15   ``ERR_LO``   Failing address bits 31:0 (AXI error), else 0
 16-19   ``ERR_HI``   Failing address upper bits, else 0
 20-23   ``ERR``      ``ERR_INFO`` value for this command, else 0
@@ -359,11 +368,13 @@ On SLVERR or DECERR on any beat or write response, the first one since the
 command's descriptor fetch started is captured into ``ERR_INFO`` and
 ``ERR_ADDR`` with the address of the failing burst. A read error and a write
 error in the same cycle capture the read. The engine then stops issuing
-bursts and cancels every pass that has not finished. Write bursts whose address
-was issued still send all their data beats. Once every outstanding burst has its
-last read beat or write response and every unit is idle, the engine writes the
-``AXI_ERROR`` record. No write to the output region is issued after the error
-is seen, so the output region holds either old data or part of the new result.
+bursts and cancels every pass that has not finished. Bursts that it queued
+before it captured the error, at most three writes and four reads, are still
+presented after the handshake of the failing beat or response, and every write
+burst sends all its data beats. Those writes carry finished results, so the
+output region holds either old data or part of the new result. Once every
+outstanding burst has its last read beat or write response and every unit is
+idle, the engine writes the ``AXI_ERROR`` record.
 
 An error on a descriptor fetch ends that ring entry with an ``AXI_ERROR`` record
 whose tag is zero. An error on a completion record write sets ``STATUS.FATAL``
@@ -458,16 +469,18 @@ Every burst is INCR with full-width beats and all byte strobes set. A burst has
 so no burst crosses a 4 KiB boundary. A descriptor fetch is one burst of two
 beats (four at 128 bits) and a record write is one burst of one beat (two).
 Read IDs and write IDs each come from a pool of 32, and at most 32 bursts are
-outstanding per direction. Write beats follow the order of the write addresses,
-and the data of a burst may be offered before its address is accepted. Read
-data may be returned in any order across IDs and interleaved between IDs, and
-write responses in any order. Results do not depend on latency, backpressure or
-the order of completion.
+outstanding per direction. No ID is used again before the burst that holds it
+has its last read beat or its write response. Write beats follow the order of
+the write addresses, and the data of a burst may be offered before its address
+is accepted. Read data may be returned in any order across IDs and interleaved
+between IDs, and write responses in any order. Results do not depend on
+latency, backpressure or the order of completion.
 
-A workspace limb is read only after every write to it has its write response.
-A command's completion record is written only after every write of the command
-has its response, and the next descriptor is fetched only after the record's
-write response. A host may therefore chain commands through memory.
+A command reads a workspace limb only after it has written it, and only after
+every write to it has its write response. A command's completion record is
+written only after every write of the command has its response and every read
+its last beat, and the next descriptor is fetched only after the record's write
+response. A host may therefore chain commands through memory.
 
 Arithmetic
 ----------
