@@ -50,7 +50,8 @@ def report(command, case_dir, out):
     cycles, busy = int(cycles.group(1)), int(busy.group(1))
     ratio = cycles / bound
     met = ratio <= TARGET
-    print(f"util: {command} N=2^14 l=8 dnum=2, 300-cycle reads, 10 % ready deassertion")
+    print(f"util: {command} N=2^14 l=8 dnum=2, 300-cycle reads, write responses after 1 to 64 "
+          "cycles, ARREADY, AWREADY, WREADY, RVALID and BVALID each withheld in 10 % of cycles")
     print(f"util: {command} command cycles {cycles}")
     print(f"util: {command} butterfly bound {bound} (model butterflies / 16)")
     print(f"util: {command} ratio {ratio:.3f} (target at most {TARGET}), "
