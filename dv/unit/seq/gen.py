@@ -128,6 +128,20 @@ def command(op, set_index, slot, abort_after=0, galois=0, **override):
                      a["ws_base"], abort_after, galois)
 
 
+def packed(slot, ps, offset, order):
+    """Operands of set ps one after another in the given order, from the first 4 KiB
+    boundary at or after offset bytes past the workspace base."""
+    lb = 4 << ps.logn
+    sizes = dict(addr_a=2 * ps.l, addr_b=2 * ps.l, addr_key=2 * ps.dnum * (ps.l + ps.alpha),
+                 addr_out=2 * ps.l)
+    at = -(-(addresses(slot)["ws_base"] + offset) // r.PAGE) * r.PAGE
+    out = {}
+    for key in order:
+        out[key] = at
+        at = -(-(at + sizes[key] * lb) // r.PAGE) * r.PAGE
+    return out
+
+
 RELIN_SETS = [
     (12, 1, 1, 1), (12, 2, 1, 3), (13, 3, 2, 4), (12, 4, 3, 5), (14, 8, 2, 10), (12, 8, 5, 10),
     (12, 8, 8, 10), (13, 5, 4, 7), (12, 7, 3, 9), (14, 6, 6, 8), (12, 8, 1, 10), (12, 2, 2, 4),
@@ -201,6 +215,22 @@ def rotation_cases():
             (r.OP_ROTATE, 0, 5, {})]):
         o = {key: addresses(n)[key] + v for key, v in over.items()}
         c.add(command(op, s, n, galois=g, **o))
+    out.append(c)
+
+    # input, output and key right after the workspace, first after the area a host reserves
+    # for the largest set of the build, then after the command's own layout
+    small = r.ParamSet(max(12, LOGN_MAX - 1), 1, 0, 1, t=0)
+    split = r.ParamSet(12, 3, 0, 2, t=0, q_first=4, consts=500)
+    largest = r.RotationLayout(r.ParamSet(LOGN_MAX, L_MAX, 0, 1)).end * (4 << LOGN_MAX)
+    own = r.RotationLayout(split).end * (4 << split.logn)
+    c = Case("rot_after_ws", [small, split], seed=93)
+    c.add(command(r.OP_ROTATE, 0, 0, galois=0,
+                  **packed(0, small, largest, ["addr_a", "addr_out", "addr_key"])))
+    c.add(command(r.OP_ROTATE, 1, 1, galois=3,
+                  **packed(1, split, own, ["addr_a", "addr_out", "addr_key"])))
+    c.add(command(r.OP_GALOIS, 1, 2, galois=4093,
+                  **packed(2, split, own, ["addr_out", "addr_a", "addr_key"])))
+    c.add(command(r.OP_CONJ, 1, 3, **packed(3, split, own, ["addr_key", "addr_out", "addr_a"])))
     out.append(c)
 
     # DMA errors in the prologue and in key switching, each followed by a clean command
@@ -312,6 +342,22 @@ def cases():
     c = Case("limits", lim, seed=65)
     for s in range(len(lim)):
         c.add(command(r.OP_MUL_RELIN, s, s))
+    out.append(c)
+
+    # operands right after the workspace, first after the area a host reserves for the
+    # largest set of the build, then after the command's own layout
+    small = r.ParamSet(LOGN_MAX, 1, 2, 1, t=2)
+    split = r.ParamSet(12, 3, 4, 2, q_first=6, consts=600)
+    largest = r.Layout(r.ParamSet(LOGN_MAX, L_MAX, L_MAX + 2, 1)).end * (4 << LOGN_MAX)
+    own = r.Layout(split).end * (4 << split.logn)
+    c = Case("after_ws", [small, split], seed=66)
+    c.add(command(r.OP_MUL_RELIN, 0, 0,
+                  **packed(0, small, largest, ["addr_a", "addr_b", "addr_key", "addr_out"])))
+    c.add(command(r.OP_MUL_RELIN, 1, 1,
+                  **packed(1, split, own, ["addr_a", "addr_b", "addr_key", "addr_out"])))
+    c.add(command(r.OP_MUL_RELIN, 1, 2,
+                  **packed(2, split, own, ["addr_out", "addr_key", "addr_b", "addr_a"])))
+    c.add(command(r.OP_MUL, 1, 3, **packed(3, split, own, ["addr_b", "addr_out", "addr_a"])))
     out.append(c)
 
     # DMA error in the middle of a command, each time followed by a clean one
