@@ -84,6 +84,7 @@ module sm_seq_chk #(
     input [           3:0] prm_l,
     input [           3:0] prm_k,
     input [           3:0] prm_alpha,
+    input [           3:0] prm_dnum,
     input [           3:0] digit_small,
     input [           3:0] digit_extra,
     input [AXI_ADDR_W-1:0] addr_ws,
@@ -95,7 +96,7 @@ module sm_seq_chk #(
 
   localparam AW = AXI_ADDR_W;
   localparam NS = 10;
-  localparam WS_LIMBS = 256;
+  localparam WS_DEPTH = 256;
   localparam ST_DONE = 2'd0;
   localparam MAC_TENSOR = 2'd0;
   localparam MAC_KEYIP = 2'd1;
@@ -385,8 +386,8 @@ module sm_seq_chk #(
   end
 
   // workspace shadow: writes pending per limb and limbs written this command
-  reg  [   3:0] ws_pend                         [0:WS_LIMBS-1];
-  reg           ws_done                         [0:WS_LIMBS-1];
+  reg  [   3:0] ws_pend                         [0:WS_DEPTH-1];
+  reg           ws_done                         [0:WS_DEPTH-1];
   reg  [   7:0] st_limb                         [      0:NS-1];
   reg           st_in_ws                        [      0:NS-1];
   reg  [   7:0] col_fl_lo                       [0:FL_DEPTH-1];
@@ -397,8 +398,25 @@ module sm_seq_chk #(
 
   wire [AW-1:0] limb_shift = AW'(logn) + AW'(2);
 
+  // layout end in limbs, for the command's own set
+  function automatic [9:0] f_ws_end();
+    logic [9:0] l, k, alpha, ext;
+    l = 10'(prm_l);
+    k = 10'(prm_k);
+    alpha = 10'(prm_alpha);
+    ext = 10'(prm_dnum) * (l + alpha);
+    if (ROTATION != 0) begin
+      f_ws_end = 10'd2 * l + ext + 10'd2 * alpha + 10'd2 * l;
+    end else begin
+      f_ws_end = 10'd4 * k + 10'd3 * (l + k) + 10'd3 * k + 10'd3 * l + ext + 10'd2 * alpha +
+                 10'd2 * l;
+    end
+  endfunction
+
+  // A host may place an operand right after the layout end, so the window
+  // stops there and not at the area the host reserved.
   function automatic bit f_in_ws(input [AW-1:0] addr);
-    f_in_ws = (addr >= addr_ws) && (((addr - addr_ws) >> limb_shift) < WS_LIMBS);
+    f_in_ws = (addr >= addr_ws) && (((addr - addr_ws) >> limb_shift) < AW'(f_ws_end()));
   endfunction
 
   function automatic [7:0] f_limb(input [AW-1:0] addr);
@@ -429,7 +447,7 @@ module sm_seq_chk #(
 
   function automatic bit f_range_ready(input [7:0] lo, input [7:0] n);
     f_range_ready = 1'b1;
-    for (int i = 0; i < WS_LIMBS; i++) begin
+    for (int i = 0; i < WS_DEPTH; i++) begin
       if (f_in_range(i, lo, n) && (!ws_done[i] || ws_pend[i] != 4'd0)) begin
         f_range_ready = 1'b0;
       end
@@ -487,12 +505,12 @@ module sm_seq_chk #(
 
   always @(posedge clk) begin
     if (!rst_n || cmd_fire) begin
-      for (int i = 0; i < WS_LIMBS; i++) begin
+      for (int i = 0; i < WS_DEPTH; i++) begin
         ws_pend[i] <= '0;
         ws_done[i] <= 1'b0;
       end
     end else if (running) begin
-      for (int i = 0; i < WS_LIMBS; i++) begin
+      for (int i = 0; i < WS_DEPTH; i++) begin
         bit add_store, add_col, sub_store, sub_col;
         add_store = st_ws_fire && (i == 32'(st_fire_limb));
         add_col   = col_out_fire && f_in_range(i, col_out_lo, col_out_n);
@@ -807,6 +825,7 @@ bind sm_seq sm_seq_chk #(
     .prm_l        (l_reg),
     .prm_k        (k_reg),
     .prm_alpha    (alpha_reg),
+    .prm_dnum     (dnum_reg),
     .digit_small  (small_reg),
     .digit_extra  (extra_reg),
     .addr_ws      (addr_ws_reg),
