@@ -31,6 +31,12 @@ the engine must reject gets a doorbell of its own between "count" and "ring_traf
 rotate-and-sum circuit of case.build_rotate_sum on its first set instead of
 "commands".
 
+Either kind of spec may give "workspace_reserve" (logn, l, dnum and, for the
+multiply engine, k). The workspace then comes first, sized by the formula for that
+shape, and every other buffer follows it. A command with "out_first" has its output
+placed ahead of its inputs, so with a reserved workspace the output comes right
+after it.
+
 In ops.txt, addresses and the submit tail are hex and every count is decimal. A
 "prime I P" line gives prime-table entry I (decimal) and its prime P (hex). An
 "add DST SRC1 SRC2 NLIMBS LOGN ENTRY0" line adds one polynomial: limb i (0 to

@@ -609,6 +609,14 @@ def test_circuit_case(tmp_path):
     assert result.returncode == 0, result.stdout
 
 
+def test_reserved_workspace_too_small():
+    spec = {"seed": 5, "workspace_reserve": {"logn": 12, "l": 1, "k": 1, "dnum": 1},
+            "sets": [{"logn": 12, "l": 1, "dnum": 1, "t": 2}],
+            "commands": [{"op": "MUL_RELIN"}]}
+    with pytest.raises(ValueError, match="smaller than the workspace"):
+        case.build(spec)
+
+
 @pytest.mark.parametrize("path", sorted(os.listdir(os.path.join(HERE, "..", "tests", "cases"))))
 def test_case_specs_are_valid(path):
     with open(os.path.join(HERE, "..", "tests", "cases", path)) as handle:

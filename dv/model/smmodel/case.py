@@ -170,6 +170,9 @@ class CaseBuilder:
             unused = int(self.rng.integers(0, 1 << 32)) if self.rotation else 0
             self.ram.add_set(ps, self.rotation, unused)
         self.cursor = DATA_BASE
+        self.ws_base = None
+        if "workspace_reserve" in spec:
+            self.ws_base = self.alloc(reserved_workspace(self))
         self.regions = []
         self.commands = []
         self.ops = []
@@ -211,10 +214,15 @@ class CaseBuilder:
 
     # commands
 
-    def add_command(self, opcode, s, a, b):
+    def out_bytes(self, opcode, s):
+        ps = self.sets[s]
+        return 4 * (2 if opcode == OP_MUL_RELIN else 3) * ps.l * ps.n
+
+    def add_command(self, opcode, s, a, b, out_address=None):
         ps = self.sets[s]
         polys = 2 if opcode == OP_MUL_RELIN else 3
-        out_address = self.alloc(4 * polys * ps.l * ps.n)
+        if out_address is None:
+            out_address = self.alloc(self.out_bytes(opcode, s))
         key_address = self.key_address(s) if opcode == OP_MUL_RELIN else 0
         index = len(self.commands)
         tag = TAG_BASE + (self.seed & 0xFF) * 256 + index
@@ -284,7 +292,8 @@ class CaseBuilder:
         assert n_commands < 1 << self.ring_log2
         assert (1 << self.ring_log2) * DESCRIPTOR_BYTES <= CPL_BASE - CMD_BASE
         assert (1 << self.ring_log2) * RECORD_BYTES <= DATA_BASE - CPL_BASE
-        self.ws_base = self.alloc(max_workspace(self))
+        if self.ws_base is None:
+            self.ws_base = self.alloc(max_workspace(self))
         self.mem_end = self.cursor
         self.mem_words_log2 = max(16, (self.mem_end // 4 - 1).bit_length())
         for command in self.commands:
@@ -385,6 +394,9 @@ def build(spec, seed=None, trace_workspace=False):
     for entry in spec["commands"]:
         opcode = OPCODES[entry["op"]]
         s = entry.get("set", 0)
+        out_address = None
+        if entry.get("out_first"):
+            out_address = builder.alloc(builder.out_bytes(opcode, s))
         if entry.get("inputs") == "scale_edge":
             ct_a, ct_b = scale_edge_inputs(builder.sets[s], builder.rng)
             a = dict(address=builder.place(ct_a), plain=None, set=s)
@@ -392,7 +404,7 @@ def build(spec, seed=None, trace_workspace=False):
         else:
             a = builder.fresh(s, entry.get("plaintext", kind))
             b = builder.fresh(s, entry.get("plaintext", kind))
-        builder.add_command(opcode, s, a, b)
+        builder.add_command(opcode, s, a, b, out_address)
 
     builder.finish_layout()
     builder.start_machine()
@@ -448,7 +460,10 @@ def add_rotation_command(builder, entry):
     # out_offset places ADDR_OUT that many limbs from ADDR_A (0 is in place)
     lb = 4 * ps.n
     offset = entry.get("out_offset")
-    if offset is None:
+    if offset is None and entry.get("out_first"):
+        out_address = builder.alloc(2 * ps.l * lb)
+        a_address = builder.place(ct)
+    elif offset is None:
         a_address = builder.place(ct)
         out_address = builder.alloc(2 * ps.l * lb)
     else:
@@ -621,6 +636,18 @@ def _take_additions(builder):
 def max_workspace(builder):
     size = rot.workspace_bytes if builder.rotation else workspace_bytes
     return max(size(ps) for ps in builder.sets)
+
+
+def reserved_workspace(builder):
+    """Bytes of a workspace sized for the spec's workspace_reserve shape, which must hold
+    the workspace of every set of the case."""
+    shape = builder.spec["workspace_reserve"]
+    ps = ParamSet(shape["logn"], shape["l"], shape.get("k", 0), shape["dnum"], 0, [], [], [])
+    size = rot.workspace_bytes(ps) if builder.rotation else workspace_bytes(ps)
+    if size < max_workspace(builder):
+        raise ValueError(f"a reserved workspace of {size:#x} bytes is smaller than the "
+                         f"workspace of a set, {max_workspace(builder):#x} bytes")
+    return size
 
 
 def build_circuit(builder, circuit):
