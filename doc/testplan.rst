@@ -464,6 +464,26 @@ only.
        q is odd, a fraction of exactly one half cannot occur, and the nearest
        one is 1/(2q), which ``scale_edge`` reaches
 
+``test_corners.py`` also runs four cases whose buffers sit right after a
+workspace reserved for a larger parameter set, as a host does when it sizes
+one workspace for its largest set. A spec with ``workspace_reserve`` gets
+the workspace first at ``WS_BASE``, sized by the interface's formula for the
+shape it names, and every other buffer after it. ``test_buffers_after_workspace``
+runs a MUL_RELIN at l = 1, k = 2, dnum = 1 and t = 2 in three cases.
+``mulrelin_n14_after_ws`` is at N = 2^14 on the default build, behind 196
+limbs (l = 8, k = 10, dnum = 1 at N = 2^14). ``mulrelin_n12_after_ws`` is at
+N = 2^12 on the small build, behind 64 limbs (l = 2, k = 4, dnum = 1).
+Ciphertext a starts on the first page after the workspace in both, and
+``mulrelin_n12_out_after_ws`` puts the output there instead, with the inputs
+after it. ``test_rot_input_after_workspace`` runs ``rot_n13_after_ws``, a
+ROTATE by step 0 at N = 2^13, l = 1 and dnum = 1, with its input after the
+4 MiB workspace of l = 8 and dnum = 1 at N = 2^14. Each test checks the
+reserved size against the formula and the placement against the register
+writes and descriptors of the case, then runs it, compares the output word
+for word and decrypts it, and any assertion fails it. All four run in CI,
+and in ``make regress`` the three multiply cases also run through
+``test_case`` like every other case.
+
 Unit benches
 ------------
 
