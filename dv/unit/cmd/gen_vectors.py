@@ -26,6 +26,7 @@ RESP_DECERR = 3
 PHASE_MAIN = 0
 PHASE_VICTIM = 1
 PHASE_AFTER_RESET = 2
+PHASE_RESIZE = 3
 
 FLAG_PROBE_LOCKED = 1
 FLAG_DISABLE = 2
@@ -35,6 +36,12 @@ FLAG_SAME_CYCLE = 8
 CMD_LOG2 = 3
 CPL_LOG2 = 2
 CONSTS = 200
+
+# Resize case: both rings of eight entries, five commands, then both rings cut
+# to four entries and grown back, which leaves every index at 5 mod 4 = 1, so
+# one more command goes to entry 1 and record slot 1.
+RESIZE_LOG2 = 3
+RESIZE_SLOTS = [0, 1, 2, 3, 4, 1]
 
 # forced situations of the first commands, as a roll below
 FORCED_ROLLS = {3: 0.37, 4: 0.27, 5: 0.10, 6: 0.04, 7: 0.20, 8: 0.38, 9: 0.12, 10: 0.20}
@@ -141,19 +148,22 @@ def commands(rng, args, cfg):
     CYCLES zero, expected command addresses, control fields, the descriptor
     and record addresses, and the expected GALOIS word.
 
-    The main run is followed by one command that a reset cuts short and two
-    commands on the rings as they start over after that reset.
+    The main run is followed by one command that a reset cuts short, two
+    commands on the rings as they start over after that reset, and the
+    commands of the resize case after a second reset.
     """
     cmd_size = 1 << CMD_LOG2
     cpl_size = 1 << CPL_LOG2
     addr_mask = (1 << args.addr_w) - 1
     plan = [PHASE_MAIN] * args.commands + [PHASE_VICTIM] + [PHASE_AFTER_RESET] * 2
+    plan += [PHASE_RESIZE] * len(RESIZE_SLOTS)
 
     # a generator of its own, so the other fields stay as they were without it
     ctrl_rng = random.Random(args.seed * 1000003 + 17)
     galois_rng = random.Random(args.seed * 1000003 + 29)
     out = []
     after_reset = 0
+    resized = 0
     for i, phase in enumerate(plan):
         if phase == PHASE_AFTER_RESET:
             position = after_reset
@@ -162,6 +172,13 @@ def commands(rng, args, cfg):
             position = i
         slot = position % cmd_size
         cpl_slot = position % cpl_size
+        cmd_base = cfg["cmd_base"]
+        cpl_base = cfg["cpl_base"]
+        if phase == PHASE_RESIZE:
+            slot = cpl_slot = RESIZE_SLOTS[resized]
+            resized += 1
+            cmd_base -= cmd_base % (64 << RESIZE_LOG2)
+            cpl_base -= cpl_base % (32 << RESIZE_LOG2)
 
         opcode = rng.choice([1, 2, 2, 2, rng.getrandbits(8)])
         pset = rng.getrandbits(3)
@@ -226,7 +243,7 @@ def commands(rng, args, cfg):
         err_addr = 0
         err_resp = 0
         err_write = 0
-        desc_addr = cfg["cmd_base"] + 64 * slot
+        desc_addr = cmd_base + 64 * slot
         if desc_err:
             err_addr = desc_addr + 32 * rng.getrandbits(1)
             err_resp = rng.choice([RESP_SLVERR, RESP_DECERR])
@@ -235,7 +252,7 @@ def commands(rng, args, cfg):
             err_resp = rng.choice([RESP_SLVERR, RESP_DECERR])
             err_write = rng.getrandbits(1)
 
-        rec_addr = cfg["cpl_base"] + 32 * cpl_slot
+        rec_addr = cpl_base + 32 * cpl_slot
         if late_rec_err:
             rec_err_resp = ctrl_rng.choice([RESP_SLVERR, RESP_DECERR])
         else:
@@ -304,7 +321,7 @@ def main():
             f.write(f"{addr << 32 | value:012x}\n")
     with open(out / "config.hex", "w") as f:
         config = pack([(cfg["cmd_base"], 64), (cfg["cpl_base"], 64), (cfg["ws_base"], 64),
-                       (CMD_LOG2, 8), (CPL_LOG2, 8), (len(consts), 16)])
+                       (CMD_LOG2, 8), (CPL_LOG2, 8), (len(consts), 16), (RESIZE_LOG2, 8)])
         f.write(f"{config:064x}\n")
     cmds = commands(rng, args, cfg)
     with open(out / "commands.hex", "w") as f:

@@ -54,6 +54,7 @@ module tb_cmd;
   localparam PHASE_MAIN = 0;
   localparam PHASE_VICTIM = 1;
   localparam PHASE_AFTER_RESET = 2;
+  localparam PHASE_RESIZE = 3;
   localparam FLAG_PROBE_LOCKED = 1;
   localparam FLAG_DISABLE = 2;
   localparam FLAG_STRAY_CTRL = 4;
@@ -258,14 +259,15 @@ module tb_cmd;
   int nconsts;
   int ncommands;
   int nmain;
+  int first_resize;
 
   logic [63:0] cmd_base;
   logic [63:0] cpl_base;
   logic [63:0] ws_base_cfg;
   int cmd_log2;
   int cpl_log2;
+  int resize_log2;
   int cmd_size;
-  int cpl_size;
   logic [31:0] const_image[0:8191];
   bit const_known[0:8191];
 
@@ -616,6 +618,7 @@ module tb_cmd;
   bit              fatal_expect = 0;
   logic   [   2:0] irq_shadow = '0;
   logic   [   2:0] irq_enable_shadow = '0;
+  int              cpl_size_shadow = 1;
   int              cpl_head_shadow = 0;
   int              cpl_tail_shadow = 0;
   bit              clear_seen = 0;
@@ -645,6 +648,11 @@ module tb_cmd;
   bit              wr_fail;
   bit              hold_done = 0;
 
+  // entries of a ring, log2 sizes above 12 act as 12
+  function automatic int ring_size(logic [3:0] log2size);
+    return 1 << (log2size > 4'd12 ? 12 : int'(log2size));
+  endfunction
+
   // AXI4-Lite write observation
   logic   [  15:0] obs_awaddr;
   logic   [  31:0] obs_wdata;
@@ -672,6 +680,7 @@ module tb_cmd;
       fatal_expect      <= 0;
       irq_shadow        <= '0;
       irq_enable_shadow <= '0;
+      cpl_size_shadow   <= 1;
       cpl_head_shadow   <= 0;
       cpl_tail_shadow   <= 0;
       attempt           <= 0;
@@ -796,7 +805,7 @@ module tb_cmd;
       end
 
       // completion ring room
-      full_now = ((cpl_tail_shadow + 1) % cpl_size) == cpl_head_shadow;
+      full_now = ((cpl_tail_shadow + 1) % cpl_size_shadow) == cpl_head_shadow;
       if (record_pending && full_now && !d_wr_valid) begin
         full_waits++;
       end
@@ -850,7 +859,7 @@ module tb_cmd;
         end else begin
           memory[d_wr_addr[AW-1:5]] = first_record;
           record_pending  <= 0;
-          cpl_tail_shadow <= (cpl_tail_shadow + 1) % cpl_size;
+          cpl_tail_shadow <= (cpl_tail_shadow + 1) % cpl_size_shadow;
           irq_shadow[0]   <= 1'b1;
           if (v_status(cur) != 2'd0) begin
             halt_expect   <= 1;
@@ -880,7 +889,13 @@ module tb_cmd;
                 d_wr_done && !d_wr_err};
           end
           R_IRQ_ENABLE: irq_enable_shadow <= obs_wdata[2:0];
-          R_CPL_HEAD: cpl_head_shadow <= int'(obs_wdata) % cpl_size;
+          R_CPL_HEAD: cpl_head_shadow <= int'(obs_wdata) % cpl_size_shadow;
+          // a new size keeps the index bits below it
+          R_CPL_LOG2SIZE: begin
+            cpl_size_shadow <= ring_size(obs_wdata[3:0]);
+            cpl_head_shadow <= cpl_head_shadow % ring_size(obs_wdata[3:0]);
+            cpl_tail_shadow <= cpl_tail_shadow % ring_size(obs_wdata[3:0]);
+          end
           default: ;
         endcase
       end
@@ -1620,12 +1635,12 @@ module tb_cmd;
     write_ok(R_CTRL, 32'h0);
     configure_rings();
     load_tables();
-    for (int i = nmain + 1; i < ncommands; i++) begin
+    for (int i = nmain + 1; i < first_resize; i++) begin
       post(i);
     end
-    write_ok(R_CMD_TAIL, ncommands - nmain - 1);
+    write_ok(R_CMD_TAIL, first_resize - nmain - 1);
     record_and_w1c_same_cycle();
-    while (cur < ncommands) begin
+    while (cur < first_resize) begin
       read_value(R_CPL_TAIL, data);
       write_ok(R_CPL_HEAD, data);
       read_value(R_STATUS, data);
@@ -1634,12 +1649,90 @@ module tb_cmd;
     end
     wait_cycles(10);
     read_check(R_STATUS, 32'd0);
-    read_check(R_CMD_HEAD, ncommands - nmain - 1);
-    read_check(R_CPL_TAIL, ncommands - nmain - 1);
-    for (int i = nmain + 1; i < ncommands; i++) begin
+    read_check(R_CMD_HEAD, first_resize - nmain - 1);
+    read_check(R_CPL_TAIL, first_resize - nmain - 1);
+    for (int i = nmain + 1; i < first_resize; i++) begin
       check($sformatf("record in memory (cmd %0d)", i), memory[word_index(v_rec_addr(i)
             )] & ~(256'hFFFFFFFF << 64), exp_record(i));
     end
+  endtask
+
+  // Both rings of 2^resize_log2 entries take all but the last of the resize
+  // commands, then each ring is cut to half its size and grown back. An index
+  // keeps only the bits of the size in force, so all four indices end at the
+  // entry of the last command and both rings stay empty until it is posted.
+  task automatic run_resize();
+    int used;
+    int index;
+    int fetched;
+    int written;
+    logic [63:0] base;
+    used  = ncommands - first_resize - 1;
+    index = v_slot(ncommands - 1);
+    check_true("resize case in the vectors", used > 0 && v_cpl_slot(ncommands - 1) == index);
+
+    // rings from reset, all but one entry used
+    reset_and_first_access(R_CMD_LOG2SIZE, resize_log2);
+    cur = first_resize;
+    posted = first_resize;
+    base = v_desc_addr(first_resize) - 64 * v_slot(first_resize);
+    write_ok(R_CMD_BASE_LO, base[31:0]);
+    write_ok(R_CMD_BASE_HI, base[63:32]);
+    base = v_rec_addr(first_resize) - 32 * v_cpl_slot(first_resize);
+    write_ok(R_CPL_BASE_LO, base[31:0]);
+    write_ok(R_CPL_BASE_HI, base[63:32]);
+    write_ok(R_CPL_LOG2SIZE, resize_log2);
+    write_ok(R_IRQ_ENABLE, 32'h7);
+    write_ok(R_CTRL, 32'h1);
+    for (int i = first_resize; i < first_resize + used; i++) begin
+      post(i);
+      posted++;
+    end
+    write_ok(R_CMD_TAIL, used);
+    wait_record(first_resize + used - 1, "record before the resize");
+    write_ok(R_CPL_HEAD, used);
+    read_check(R_CMD_HEAD, used);
+    read_check(R_CMD_TAIL, used);
+    read_check(R_CPL_TAIL, used);
+    read_check(R_CPL_HEAD, used);
+    read_check(R_STATUS, 32'd0);
+
+    // completion ring
+    write_ok(R_CPL_LOG2SIZE, resize_log2 - 1);
+    read_check(R_CPL_TAIL, index);
+    read_check(R_CPL_HEAD, index);
+    write_ok(R_CPL_HEAD, index);
+    write_ok(R_CPL_LOG2SIZE, resize_log2);
+    read_check(R_CPL_TAIL, index);
+    read_check(R_CPL_HEAD, index);
+
+    // command ring
+    fetched = fetches;
+    written = records;
+    write_ok(R_CMD_LOG2SIZE, resize_log2 - 1);
+    read_check(R_CMD_HEAD, index);
+    read_check(R_CMD_TAIL, index);
+    write_ok(R_CMD_TAIL, index);
+    write_ok(R_CMD_LOG2SIZE, resize_log2);
+    read_check(R_CMD_HEAD, index);
+    read_check(R_CMD_TAIL, index);
+    wait_cycles(100);
+    read_check(R_STATUS, 32'd0);
+    check("fetches after the resize", fetches, fetched);
+    check("records after the resize", records, written);
+
+    // the next command takes the entry and record slot both indices name
+    post(ncommands - 1);
+    posted++;
+    write_ok(R_CMD_TAIL, index + 1);
+    wait_record(ncommands - 1, "record after the resize");
+    wait_cycles(10);
+    read_check(R_STATUS, 32'd0);
+    read_check(R_CMD_HEAD, index + 1);
+    read_check(R_CPL_TAIL, index + 1);
+    check("fetches of the resize case", fetches, fetched + 1);
+    check("record after the resize in memory", memory[word_index(v_rec_addr(ncommands - 1))] &
+          ~(256'hFFFFFFFF << 64), exp_record(ncommands - 1));
   endtask
 
   string vec_dir;
@@ -1662,11 +1755,13 @@ module tb_cmd;
     cmd_log2 = int'(config_vec[0][199:192]);
     cpl_log2 = int'(config_vec[0][207:200]);
     nconsts = int'(config_vec[0][223:208]);
+    resize_log2 = int'(config_vec[0][231:224]);
     cmd_size = 1 << cmd_log2;
-    cpl_size = 1 << cpl_log2;
     ncommands = int'(count_vec[0]);
     nmain = 0;
     while (v_phase(nmain) == PHASE_MAIN) nmain++;
+    first_resize = nmain;
+    while (first_resize < ncommands && v_phase(first_resize) != PHASE_RESIZE) first_resize++;
     for (int a = 0; a < 8192; a++) const_known[a] = 0;
 
     bench_quiet = 1;
@@ -1705,6 +1800,7 @@ module tb_cmd;
     ports_check = 0;
     run_reset_and_after();
     check_interrupts();
+    run_resize();
 
     wait_cycles(5);
     $display("%0d passed, %0d failed", passed, failed);
