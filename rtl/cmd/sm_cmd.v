@@ -268,19 +268,29 @@ module sm_cmd #(
   reg                 err_valid_reg;
   reg     [   AW-1:0] err_addr_reg;
 
-  // index masks, log2 sizes above 12 act as 12
+  // index masks of both rings and of a written size, log2 sizes above 12 act as 12
   reg     [IDX_W-1:0] cmd_mask;
   reg     [IDX_W-1:0] cpl_mask;
+  reg     [IDX_W-1:0] size_mask;
   integer             b;
 
   always @(*) begin
     for (b = 0; b < IDX_W; b = b + 1) begin
-      cmd_mask[b] = cmd_log2size_reg > b[3:0];
-      cpl_mask[b] = cpl_log2size_reg > b[3:0];
+      cmd_mask[b]  = cmd_log2size_reg > b[3:0];
+      cpl_mask[b]  = cpl_log2size_reg > b[3:0];
+      size_mask[b] = wr_data_reg[3:0] > b[3:0];
     end
   end
 
-  reg [IRQ_W-1:0] irq_set;
+  // Every index holds only the bits of its ring's size. A LOG2SIZE write
+  // clears the bits at and above the new size in both indices of its ring, so
+  // sm_cmd_ring masks its index in every cycle with the mask of the next one.
+  wire             cmd_resize = csr_commit && (wr_offset == REG_CMD_LOG2SIZE);
+  wire             cpl_resize = csr_commit && (wr_offset == REG_CPL_LOG2SIZE);
+  wire [IDX_W-1:0] cmd_mask_next = cmd_resize ? size_mask : cmd_mask;
+  wire [IDX_W-1:0] cpl_mask_next = cpl_resize ? size_mask : cpl_mask;
+
+  reg  [IRQ_W-1:0] irq_set;
 
   always @(*) begin
     irq_set             = {IRQ_W{1'b0}};
@@ -326,6 +336,14 @@ module sm_cmd #(
           REG_WS_BASE_HI:   ws_base_hi_reg <= wr_data_reg[HI_W-1:0];
           default:          ;
         endcase
+      end
+
+      // a new ring size clears the index bits at and above it
+      if (cmd_resize) begin
+        cmd_tail_reg <= cmd_tail_reg & size_mask;
+      end
+      if (cpl_resize) begin
+        cpl_head_reg <= cpl_head_reg & size_mask;
       end
     end
   end
@@ -387,12 +405,12 @@ module sm_cmd #(
       REG_CMD_BASE_LO:  csr_rdata = cmd_base_lo_reg;
       REG_CMD_BASE_HI:  csr_rdata[HI_W-1:0] = cmd_base_hi_reg;
       REG_CMD_LOG2SIZE: csr_rdata = {28'd0, cmd_log2size_reg};
-      REG_CMD_TAIL:     csr_rdata = {{(32 - IDX_W) {1'b0}}, cmd_tail_reg & cmd_mask};
+      REG_CMD_TAIL:     csr_rdata = {{(32 - IDX_W) {1'b0}}, cmd_tail_reg};
       REG_CMD_HEAD:     csr_rdata = {{(32 - IDX_W) {1'b0}}, cmd_head};
       REG_CPL_BASE_LO:  csr_rdata = cpl_base_lo_reg;
       REG_CPL_BASE_HI:  csr_rdata[HI_W-1:0] = cpl_base_hi_reg;
       REG_CPL_LOG2SIZE: csr_rdata = {28'd0, cpl_log2size_reg};
-      REG_CPL_HEAD:     csr_rdata = {{(32 - IDX_W) {1'b0}}, cpl_head_reg & cpl_mask};
+      REG_CPL_HEAD:     csr_rdata = {{(32 - IDX_W) {1'b0}}, cpl_head_reg};
       REG_CPL_TAIL:     csr_rdata = {{(32 - IDX_W) {1'b0}}, cpl_tail};
       REG_WS_BASE_LO:   csr_rdata = ws_base_lo_reg;
       REG_WS_BASE_HI:   csr_rdata[HI_W-1:0] = ws_base_hi_reg;
@@ -544,9 +562,11 @@ module sm_cmd #(
       .fatal_clear  (fatal_clear),
       .cmd_base     ({cmd_base_hi_reg, cmd_base_lo_reg}),
       .cmd_mask     (cmd_mask),
+      .cmd_mask_next(cmd_mask_next),
       .cmd_tail     (cmd_tail_reg),
       .cpl_base     ({cpl_base_hi_reg, cpl_base_lo_reg}),
       .cpl_mask     (cpl_mask),
+      .cpl_mask_next(cpl_mask_next),
       .cpl_head     (cpl_head_reg),
       .cmd_head     (cmd_head),
       .cpl_tail     (cpl_tail),

@@ -68,6 +68,9 @@ module sm_cmd_chk #(
     input        active,
     input        halted,
     input        fatal,
+    input [11:0] cmd_tail,
+    input [11:0] cmd_head,
+    input [11:0] cmd_mask,
     input [11:0] cpl_tail,
     input [11:0] cpl_head,
     input [11:0] cpl_mask
@@ -235,6 +238,13 @@ module sm_cmd_chk #(
   a_fatal_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) fatal |-> ring_state == S_FATAL);
 
+  // every index within its ring's size
+  a_cmd_index_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) ((cmd_tail | cmd_head) & ~cmd_mask) == '0);
+
+  a_cpl_index_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) ((cpl_tail | cpl_head) & ~cpl_mask) == '0);
+
   // tables: the crd port is never delayed, and nothing is written while locked
   a_crd_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -277,13 +287,9 @@ module sm_cmd_chk #(
 
 
   c_cmd_ring_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) sm_cmd.u_ring.head_index == '0 && $past(
-      sm_cmd.u_ring.head_index
-  ) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_head == '0 && $past(cmd_head) != '0);
   c_cpl_ring_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) sm_cmd.u_ring.tail_index == '0 && $past(
-      sm_cmd.u_ring.tail_index
-  ) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_tail == '0 && $past(cpl_tail) != '0);
 
 endmodule
 
@@ -346,7 +352,10 @@ bind sm_cmd sm_cmd_chk #(
     .active        (active),
     .halted        (halted),
     .fatal         (fatal),
-    .cpl_tail      (cpl_tail),
+    .cmd_tail      (cmd_tail_reg),
+    .cmd_head      (u_ring.cmd_head_reg),
+    .cmd_mask      (cmd_mask),
+    .cpl_tail      (u_ring.cpl_tail_reg),
     .cpl_head      (cpl_head_reg),
     .cpl_mask      (cpl_mask)
 );

@@ -19,9 +19,11 @@ module sm_cmd_ring #(
     input                  fatal_clear,
     input [AXI_ADDR_W-1:0] cmd_base,
     input [          11:0] cmd_mask,
+    input [          11:0] cmd_mask_next,
     input [          11:0] cmd_tail,
     input [AXI_ADDR_W-1:0] cpl_base,
     input [          11:0] cpl_mask,
+    input [          11:0] cpl_mask_next,
     input [          11:0] cpl_head,
 
     // ring state
@@ -116,15 +118,13 @@ module sm_cmd_ring #(
   reg  [STATE_W-1:0] state_reg;
   reg  [STATE_W-1:0] state_next;
 
-  // indices
+  // indices, each within its ring's size
   reg  [  IDX_W-1:0] cmd_head_reg;
   reg  [  IDX_W-1:0] cpl_tail_reg;
-  wire [  IDX_W-1:0] head_index = cmd_head_reg & cmd_mask;
-  wire [  IDX_W-1:0] tail_index = cpl_tail_reg & cpl_mask;
-  wire [  IDX_W-1:0] head_step = (head_index + 1'b1) & cmd_mask;
-  wire [  IDX_W-1:0] tail_step = (tail_index + 1'b1) & cpl_mask;
-  wire               ring_pending = head_index != (cmd_tail & cmd_mask);
-  wire               cpl_room = tail_step != (cpl_head & cpl_mask);
+  wire [  IDX_W-1:0] head_step = (cmd_head_reg + 1'b1) & cmd_mask;
+  wire [  IDX_W-1:0] tail_step = (cpl_tail_reg + 1'b1) & cpl_mask;
+  wire               ring_pending = cmd_head_reg != cmd_tail;
+  wire               cpl_room = tail_step != cpl_head;
 
   // flags
   reg                halted_reg;
@@ -227,9 +227,15 @@ module sm_cmd_ring #(
     end else begin
       state_reg <= state_next;
 
+      // A LOG2SIZE write that commits in the cycle of a record response
+      // applies after the step. The index steps within the old size and then
+      // loses its bits at and above the new one.
       if (write_ok) begin
-        cmd_head_reg <= head_step;
-        cpl_tail_reg <= tail_step;
+        cmd_head_reg <= head_step & cmd_mask_next;
+        cpl_tail_reg <= tail_step & cpl_mask_next;
+      end else begin
+        cmd_head_reg <= cmd_head_reg & cmd_mask_next;
+        cpl_tail_reg <= cpl_tail_reg & cpl_mask_next;
       end
 
       // a halt raised in the same cycle as a RESUME write wins
@@ -254,8 +260,8 @@ module sm_cmd_ring #(
   end
 
   // fetch address and cycle count
-  wire [AW-1:0] desc_offset = {{(AW - IDX_W - 6) {1'b0}}, head_index, 6'd0};
-  wire [AW-1:0] rec_offset = {{(AW - IDX_W - 5) {1'b0}}, tail_index, 5'd0};
+  wire [AW-1:0] desc_offset = {{(AW - IDX_W - 6) {1'b0}}, cmd_head_reg, 6'd0};
+  wire [AW-1:0] rec_offset = {{(AW - IDX_W - 5) {1'b0}}, cpl_tail_reg, 5'd0};
   wire [CYC_W-1:0] cycles_step = (&cycles_reg) ? cycles_reg : cycles_reg + 1'b1;
 
   always @(posedge clk) begin
@@ -269,7 +275,7 @@ module sm_cmd_ring #(
   always @(posedge clk) begin
     if (start && (state_reg == S_IDLE)) begin
       rd_addr_reg <= cmd_base + desc_offset;
-      index_reg   <= head_index;
+      index_reg   <= cmd_head_reg;
     end
     if (state_reg == S_ROOM) begin
       wr_addr_reg <= cpl_base + rec_offset;
@@ -367,8 +373,8 @@ module sm_cmd_ring #(
   assign cmd_galois = galois_reg;
   assign cpl_ready = rst_n && (state_reg == S_EXEC);
 
-  assign cmd_head = head_index;
-  assign cpl_tail = tail_index;
+  assign cmd_head = cmd_head_reg;
+  assign cpl_tail = cpl_tail_reg;
   assign active = ring_pending || (state_reg != S_IDLE);
   assign running = (state_reg != S_IDLE) && (state_reg != S_FATAL);
   assign halted = halted_reg;

@@ -86,8 +86,8 @@ module sm_cmd_ring_model_chk #(
 
   wire [IDX_W-1:0] cmd_mask = f_mask(m_cmd_log2_reg);
   wire [IDX_W-1:0] cpl_mask = f_mask(m_cpl_log2_reg);
-  wire [IDX_W-1:0] head_index = m_head_reg & cmd_mask;
-  wire [IDX_W-1:0] tail_index = m_cpl_tail_reg & cpl_mask;
+  wire [IDX_W-1:0] head_index = m_head_reg;
+  wire [IDX_W-1:0] tail_index = m_cpl_tail_reg;
   wire [IDX_W-1:0] pending = (m_tail_reg - m_head_reg) & cmd_mask;
   wire [IDX_W-1:0] records = (m_cpl_tail_reg - m_cpl_head_reg) & cpl_mask;
   wire active = pending != {IDX_W{1'b0}};
@@ -109,6 +109,9 @@ module sm_cmd_ring_model_chk #(
   wire resume = w_ctrl && w_data_reg[CTRL_RESUME];
   wire fatal_clear = w_ctrl && w_data_reg[CTRL_FATAL_CLEAR] && m_fatal_reg;
   wire [IDX_W-1:0] w_index = w_data_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] w_size_mask = f_mask(w_data_reg[3:0]);
+  wire cmd_resize = b_fire && w_addr_reg == REG_CMD_LOG2SIZE;
+  wire cpl_resize = b_fire && w_addr_reg == REG_CPL_LOG2SIZE;
 
   // ring registers the host may write
   wire setup_write = w_addr_reg == REG_CMD_BASE_LO || w_addr_reg == REG_CMD_BASE_HI ||
@@ -148,6 +151,10 @@ module sm_cmd_ring_model_chk #(
   wire [31:0] expect_tag = e_fetch_err_reg ? 32'd0 : e_tag_reg;
   wire halt = rec_ok && expect_status != ST_DONE;
 
+  // engine indices after a record response in this cycle
+  wire [IDX_W-1:0] head_stepped = rec_ok ? (head_index + 1'b1) & cmd_mask : head_index;
+  wire [IDX_W-1:0] tail_stepped = rec_ok ? (tail_index + 1'b1) & cpl_mask : tail_index;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       m_enable_reg      <= 1'b0;
@@ -186,9 +193,16 @@ module sm_cmd_ring_model_chk #(
         endcase
       end
 
-      if (rec_ok) begin
-        m_head_reg     <= (head_index + 1'b1) & cmd_mask;
-        m_cpl_tail_reg <= (tail_index + 1'b1) & cpl_mask;
+      // A size write keeps only the bits below the new size in both indices of
+      // its ring. A record response in the same cycle steps the engine's index
+      // within the old size first.
+      m_head_reg     <= cmd_resize ? head_stepped & w_size_mask : head_stepped;
+      m_cpl_tail_reg <= cpl_resize ? tail_stepped & w_size_mask : tail_stepped;
+      if (cmd_resize) begin
+        m_tail_reg <= m_tail_reg & w_size_mask;
+      end
+      if (cpl_resize) begin
+        m_cpl_head_reg <= m_cpl_head_reg & w_size_mask;
       end
 
       // a halt in the same cycle as RESUME wins
