@@ -385,6 +385,8 @@ module sm_cmd_ring_prop #(
       assert (!u_model.m_halted_reg || u_dut.u_ring.state_reg == 4'd0);
       assert (u_model.m_cmd_log2_reg <= RING_LOG2_MAX[3:0]);
       assert (u_model.m_cpl_log2_reg <= RING_LOG2_MAX[3:0]);
+      assert (((u_model.m_tail_reg | u_model.m_head_reg) & ~cmd_mask) == {IDX_W{1'b0}});
+      assert (((u_model.m_cpl_tail_reg | u_model.m_cpl_head_reg) & ~cpl_mask) == {IDX_W{1'b0}});
 
       // register slave
       assert (u_model.w_open_reg == (u_dut.wr_state_reg != 2'd0));
