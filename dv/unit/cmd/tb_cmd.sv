@@ -621,6 +621,7 @@ module tb_cmd;
   int              cpl_size_shadow = 1;
   int              cpl_head_shadow = 0;
   int              cpl_tail_shadow = 0;
+  int              cpl_tail_now;
   bit              clear_seen = 0;
   bit              record_pending = 0;
   longint          fetch_start = 0;
@@ -890,11 +891,14 @@ module tb_cmd;
           end
           R_IRQ_ENABLE: irq_enable_shadow <= obs_wdata[2:0];
           R_CPL_HEAD: cpl_head_shadow <= int'(obs_wdata) % cpl_size_shadow;
-          // a new size keeps the index bits below it
+          // A new size keeps the index bits below it. A record response in
+          // the same cycle steps the tail within the old size first.
           R_CPL_LOG2SIZE: begin
+            cpl_tail_now = cpl_tail_shadow;
+            if (d_wr_done && !d_wr_err) cpl_tail_now = (cpl_tail_now + 1) % cpl_size_shadow;
             cpl_size_shadow <= ring_size(obs_wdata[3:0]);
             cpl_head_shadow <= cpl_head_shadow % ring_size(obs_wdata[3:0]);
-            cpl_tail_shadow <= cpl_tail_shadow % ring_size(obs_wdata[3:0]);
+            cpl_tail_shadow <= cpl_tail_now % ring_size(obs_wdata[3:0]);
           end
           default: ;
         endcase
@@ -1666,6 +1670,8 @@ module tb_cmd;
     int index;
     int fetched;
     int written;
+    bit together;
+    bit record_err;
     logic [63:0] base;
     used  = ncommands - first_resize - 1;
     index = v_slot(ncommands - 1);
@@ -1721,15 +1727,20 @@ module tb_cmd;
     check("fetches after the resize", fetches, fetched);
     check("records after the resize", records, written);
 
-    // the next command takes the entry and record slot both indices name
+    // The next command takes the entry and record slot both indices name. Its
+    // record response comes with a write that cuts the completion ring to two
+    // entries, so the tail steps first and then keeps its lowest bit.
     post(ncommands - 1);
     posted++;
     write_ok(R_CMD_TAIL, index + 1);
+    write_in_record_cycle(R_CPL_LOG2SIZE, 32'h1, "CPL_LOG2SIZE write", together, record_err);
+    check_true("CPL_LOG2SIZE response in the record cycle", together && !record_err);
     wait_record(ncommands - 1, "record after the resize");
     wait_cycles(10);
     read_check(R_STATUS, 32'd0);
     read_check(R_CMD_HEAD, index + 1);
-    read_check(R_CPL_TAIL, index + 1);
+    read_check(R_CPL_TAIL, (index + 1) % 2);
+    read_check(R_CPL_HEAD, index % 2);
     check("fetches of the resize case", fetches, fetched + 1);
     check("record after the resize in memory", memory[word_index(v_rec_addr(ncommands - 1))] &
           ~(256'hFFFFFFFF << 64), exp_record(ncommands - 1));
