@@ -1276,6 +1276,251 @@ task test_cpl_ring_page_end();
            total, page_end_records);
 endtask
 
+// Ring sizes changed while the engine is idle with both rings empty at index
+// 5. A size write clears the index bits of that ring at and above the new
+// size, so each ring must stay empty, fetch nothing and write nothing, and
+// the next commands must use the slots that the cleared indices name. The
+// bench keeps the indices by that rule and compares every read with them.
+localparam bit [31:0] RESIZE_TAG = 32'h5E00_0000;
+
+bit resize_watch;
+bit resize_quiet;
+int unsigned resize_irq_cycles;
+longint unsigned resize_reads[$];
+longint unsigned resize_writes[$];
+bit [31:0] resize_model[int unsigned];
+
+// burst addresses at the memory port, and cycles with irq high while quiet
+task watch_resize_ports();
+  while (resize_watch) begin
+    @(posedge clk);
+    if (m_axi_arvalid && m_axi_arready) resize_reads.push_back(longint'(m_axi_araddr));
+    if (m_axi_awvalid && m_axi_awready) resize_writes.push_back(longint'(m_axi_awaddr));
+    if (resize_quiet && irq) resize_irq_cycles++;
+  end
+endtask
+
+function bit [31:0] index_mask(bit [31:0] log2size);
+  return (32'd1 << ring_log2(log2size)) - 1;
+endfunction
+
+task resize_write(int unsigned addr, bit [31:0] data);
+  reg_write(addr, data);
+  if (addr == REG_CMD_LOG2SIZE) begin
+    resize_model[REG_CMD_LOG2SIZE] = data;
+    resize_model[REG_CMD_TAIL] &= index_mask(data);
+    resize_model[REG_CMD_HEAD] &= index_mask(data);
+  end else if (addr == REG_CPL_LOG2SIZE) begin
+    resize_model[REG_CPL_LOG2SIZE] = data;
+    resize_model[REG_CPL_HEAD] &= index_mask(data);
+    resize_model[REG_CPL_TAIL] &= index_mask(data);
+  end else if (addr == REG_CMD_TAIL) begin
+    resize_model[REG_CMD_TAIL] = data & index_mask(resize_model[REG_CMD_LOG2SIZE]);
+  end else if (addr == REG_CPL_HEAD) begin
+    resize_model[REG_CPL_HEAD] = data & index_mask(resize_model[REG_CPL_LOG2SIZE]);
+  end
+
+  // host ring state follows the model
+  rings_from_shadow();
+  cmd_tail = resize_model[REG_CMD_TAIL];
+  cmd_index_next = resize_model[REG_CMD_HEAD];
+  cpl_seen = resize_model[REG_CPL_TAIL];
+endtask
+
+task expect_resize_state(string what);
+  int unsigned addrs[$];
+  string names[$];
+  addrs = '{
+      REG_CPL_TAIL,
+      REG_CPL_HEAD,
+      REG_CMD_HEAD,
+      REG_CMD_TAIL,
+      REG_CPL_LOG2SIZE,
+      REG_CMD_LOG2SIZE
+  };
+  names = '{"CPL_TAIL", "CPL_HEAD", "CMD_HEAD", "CMD_TAIL", "CPL_LOG2SIZE", "CMD_LOG2SIZE"};
+  foreach (addrs[i]) begin
+    bit [31:0] value;
+    reg_read(addrs[i], value);
+    if (value != resize_model[addrs[i]])
+      fail($sformatf("%s: %s reads 0x%08h, expected 0x%08h", what, names[i], value,
+                     resize_model[addrs[i]]));
+  end
+  reg_expect(REG_STATUS, 32'h0, 32'hF, {what, ": STATUS"});
+  reg_expect(REG_IRQ_STATUS, 32'h0, 32'h7, {what, ": IRQ_STATUS"});
+endtask
+
+function string resize_burst_text(longint unsigned addr);
+  if (addr >= cmd_base && addr < cmd_base + longint'(cmd_size) * DESC_BYTES)
+    return $sformatf("0x%010h (command slot %0d)", addr, (addr - cmd_base) / DESC_BYTES);
+  if (addr >= cpl_base && addr < cpl_base + longint'(cpl_size) * RECORD_BYTES)
+    return $sformatf("0x%010h (completion slot %0d)", addr, (addr - cpl_base) / RECORD_BYTES);
+  return $sformatf("0x%010h", addr);
+endfunction
+
+task start_resize_quiet();
+  u_mem.clear_counters();
+  resize_reads.delete();
+  resize_writes.delete();
+  resize_irq_cycles = 0;
+  resize_quiet = 1'b1;
+endtask
+
+// No burst, no irq and STATUS clear since start_resize_quiet, watched for
+// the given cycles more.
+task expect_resize_quiet(int unsigned cycles, string what);
+  longint unsigned start;
+  bit [31:0] status;
+  bit [31:0] status_seen;
+  status_seen = 32'h0;
+  start = cycle;
+  while (cycle - start < cycles) begin
+    reg_read(REG_STATUS, status);
+    status_seen |= status & 32'hF;
+    repeat ($urandom_range(200, 20)) @(posedge clk);
+  end
+  resize_quiet = 1'b0;
+  if (resize_reads.size() != 0)
+    fail($sformatf("%s: %0d read bursts, the first at %s", what, resize_reads.size(),
+                   resize_burst_text(resize_reads[0])));
+  if (resize_writes.size() != 0)
+    fail($sformatf("%s: %0d write bursts, the first at %s", what, resize_writes.size(),
+                   resize_burst_text(resize_writes[0])));
+  if (u_mem.ar_count != 0 || u_mem.aw_count != 0)
+    fail($sformatf("%s: the memory took %0d reads and %0d writes", what, u_mem.ar_count,
+                   u_mem.aw_count));
+  if (resize_irq_cycles != 0)
+    fail($sformatf("%s: irq high for %0d cycles", what, resize_irq_cycles));
+  if (status_seen != 0) fail($sformatf("%s: STATUS bits 0x%0h seen while idle", what, status_seen));
+  expect_resize_state(what);
+endtask
+
+// One bad-opcode command at the tail. Its fetch and record must be the only
+// bursts and land in the slots that the model gives.
+task resize_command(bit [31:0] tag, string what);
+  desc_t desc;
+  window_t record;
+  int unsigned slot;
+  int unsigned record_slot;
+  longint unsigned fetch_addr;
+  string first;
+  slot = resize_model[REG_CMD_TAIL];
+  record_slot = resize_model[REG_CPL_TAIL];
+  fetch_addr = cmd_base + longint'(slot) * DESC_BYTES;
+  record.lo = cpl_base + longint'(record_slot) * RECORD_BYTES;
+  record.hi = record.lo + RECORD_BYTES;
+  desc = plain_desc(32'h0000_0100, tag);
+  write_desc(slot, desc);
+  u_mem.fill(record.lo, RECORD_BYTES / 4, 32'hA5A5_A5A5);
+  u_mem.wr_windows.delete();
+  u_mem.wr_windows.push_back(record);
+  u_mem.clear_counters();
+  resize_reads.delete();
+  resize_writes.delete();
+  expected_tags.push_back(tag);
+  $display("[%0t] TB ring_resize: %s in command slot %0d, record slot %0d", $time, what, slot,
+           record_slot);
+
+  resize_write(REG_CMD_TAIL, slot + 1);
+  wait_records(records_seen + 1, 200000);
+  expect_record(record_slot, tag, RECORD_BAD_PARAM, 32'h0, 64'h0, what);
+  if (resize_reads.size() != 1 || resize_reads[0] != fetch_addr) begin
+    first = resize_reads.size() == 0 ? "none" : resize_burst_text(resize_reads[0]);
+    fail($sformatf("%s: %0d read bursts, the first at %s, expected one fetch at %s", what,
+                   resize_reads.size(), first, resize_burst_text(fetch_addr)));
+  end
+  if (resize_writes.size() != 1 || resize_writes[0] != record.lo) begin
+    first = resize_writes.size() == 0 ? "none" : resize_burst_text(resize_writes[0]);
+    fail($sformatf("%s: %0d write bursts, the first at %s, expected one record at %s", what,
+                   resize_writes.size(), first, resize_burst_text(record.lo)));
+  end
+  if (u_mem.ar_count != 1 || u_mem.ar_cmd_count != 1 || u_mem.aw_count != 1
+          || u_mem.aw_cpl_count != 1)
+    fail($sformatf("%s: the memory took %0d reads and %0d writes", what, u_mem.ar_count,
+                   u_mem.aw_count));
+  resume();
+  u_mem.wr_windows.delete();
+
+  // the engine moved on by one and the host consumed the record
+  resize_model[REG_CMD_HEAD] = (slot + 1) & index_mask(resize_model[REG_CMD_LOG2SIZE]);
+  resize_model[REG_CPL_TAIL] = (record_slot + 1) & index_mask(resize_model[REG_CPL_LOG2SIZE]);
+  resize_model[REG_CPL_HEAD] = resize_model[REG_CPL_TAIL];
+  expect_resize_state({what, ", after RESUME"});
+endtask
+
+task test_ring_resize();
+  desc_t desc;
+  int unsigned quiet;
+  if (!$value$plusargs("quiet_cycles=%d", quiet)) quiet = 5000;
+  setup_plain_engine();
+  resize_model.delete();
+  resize_model[REG_CMD_LOG2SIZE] = PLAIN_RING_LOG2;
+  resize_model[REG_CPL_LOG2SIZE] = PLAIN_RING_LOG2;
+  resize_model[REG_CMD_TAIL] = 0;
+  resize_model[REG_CMD_HEAD] = 0;
+  resize_model[REG_CPL_HEAD] = 0;
+  resize_model[REG_CPL_TAIL] = 0;
+  resize_write(REG_CMD_LOG2SIZE, 32'd3);
+  resize_write(REG_CPL_LOG2SIZE, 32'd3);
+  resize_watch = 1'b1;
+  resize_quiet = 1'b0;
+  fork
+    watch_resize_ports();
+  join_none
+
+  // five commands run to their records
+  for (int unsigned i = 0; i < 5; i++) begin
+    desc = plain_desc(32'h0000_0100, RESIZE_TAG + i);
+    write_desc(cmd_tail, desc);
+    expected_tags.push_back(desc.tag);
+    submit(cmd_tail + 1);
+    if (i != 0) resume();
+    wait_records(records_seen + 1, 200000);
+    expect_record(i, desc.tag, RECORD_BAD_PARAM, 32'h0, 64'h0, "ring_resize setup");
+  end
+  resume();
+  resize_model[REG_CMD_TAIL] = 5;
+  resize_model[REG_CMD_HEAD] = 5;
+  resize_model[REG_CPL_TAIL] = 5;
+  resize_model[REG_CPL_HEAD] = 5;
+  expect_resize_state("five commands done");
+
+  // completion ring to 4 entries and back
+  start_resize_quiet();
+  resize_write(REG_CPL_LOG2SIZE, 32'd2);
+  expect_resize_state("CPL_LOG2SIZE 2 at index 5");
+  resize_write(REG_CPL_HEAD, resize_model[REG_CPL_HEAD]);
+  expect_resize_state("CPL_HEAD written with its value");
+  resize_write(REG_CPL_LOG2SIZE, 32'd3);
+  expect_resize_state("CPL_LOG2SIZE 3 again");
+
+  // command ring the same way
+  resize_write(REG_CMD_LOG2SIZE, 32'd2);
+  expect_resize_state("CMD_LOG2SIZE 2 at index 5");
+  resize_write(REG_CMD_TAIL, resize_model[REG_CMD_TAIL]);
+  expect_resize_state("CMD_TAIL written with its value");
+  resize_write(REG_CMD_LOG2SIZE, 32'd3);
+  expect_resize_state("CMD_LOG2SIZE 3 again");
+  expect_resize_quiet(quiet, "idle after the size changes");
+
+  resize_command(RESIZE_TAG + 5, "command after the size changes");
+
+  // sizes 8 to 4 and back with no index bit at or above 4 set
+  start_resize_quiet();
+  resize_write(REG_CMD_LOG2SIZE, 32'd2);
+  resize_write(REG_CPL_LOG2SIZE, 32'd2);
+  expect_resize_state("both sizes 2 at index 2");
+  resize_write(REG_CPL_LOG2SIZE, 32'd3);
+  resize_write(REG_CMD_LOG2SIZE, 32'd3);
+  expect_resize_state("both sizes 3 at index 2");
+  expect_resize_quiet(quiet / 2, "idle after the size changes at index 2");
+
+  resize_command(RESIZE_TAG + 6, "command after the size changes at index 2");
+  resize_watch = 1'b0;
+  finish_case();
+  $display("[%0t] TB ring_resize: %0d commands, both rings resized twice", $time, records_seen);
+endtask
+
 // The first command with its output over input a or b (+in_place=a or b).
 // Every read of the inputs has its data before the first output write, so the
 // result is bit-exact, and the memory model reports a write that overlaps a
@@ -1346,6 +1591,7 @@ task run_test(string name);
   else if (name == "ring_wrap") test_ring_wrap();
   else if (name == "ring_wrap64") test_ring_wrap64();
   else if (name == "cpl_ring_page_end") test_cpl_ring_page_end();
+  else if (name == "ring_resize") test_ring_resize();
   else if (name == "cpl_ring_full") test_cpl_ring_full();
   else if (name == "table_write_while_active") test_table_write_while_active();
   else if (name == "chained_commands") test_chained_commands();
