@@ -120,6 +120,8 @@ PLAIN_RUNS = [
     ("bad_param", "default", 60000, False),
     ("axil_first_cycle_after_reset", "default", 20000, False),
     ("bad_param", "small", 60000, True),
+    ("ring_resize", "default", 20000, False),
+    ("ring_resize", "small", 20000, False),
 ]
 
 

@@ -134,7 +134,7 @@ def test_workspace_slow_stores(name, bench, make_case, tb_seed, sim_timeout):
 
 # directed scenarios that bring their own setup
 PLAIN_TESTS = ["axil_first_cycle_after_reset", "bad_param", "err_desc_fetch", "err_record_fatal",
-               "ring_wrap64", "cpl_ring_page_end"]
+               "ring_wrap64", "cpl_ring_page_end", "ring_resize"]
 
 
 @pytest.mark.parametrize("build", ["default", "small",
