@@ -287,6 +287,20 @@ only.
        pattern before its record, so every word of every record is checked.
        Runs on the default, small and narrow builds and hits
        ``c_record_page_end``
+   * - ``ring_resize``
+     - Both rings are set to 8 entries and five commands with a bad opcode
+       run to their records, which leaves every index at 5. The completion
+       ring is then cut to 4 entries, where ``CPL_TAIL`` and ``CPL_HEAD``
+       must read 1, the host writes ``CPL_HEAD`` with 1, and the ring goes
+       back to 8 entries with both indices still at 1. The command ring
+       follows in the same way, with ``CMD_TAIL`` written with the value it
+       reads. For 5,000 cycles after that no burst, no interrupt and no
+       ``STATUS`` bit may appear, and the next command must be fetched from
+       slot 1 with its record in slot 1 as the only bursts. The sizes then
+       go to 4 and back at index 2, where nothing may move. The bench
+       derives every expected index from the values written and the size
+       rule, not from the registers. Also runs on the rotation engine, on
+       the default and small builds
    * - ``table_write_while_active``
      - Table writes refused between queued commands
    * - ``bad_param``
