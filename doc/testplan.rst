@@ -118,8 +118,8 @@ seed of their ``run.sh``.
      - ``ring_wrap``, ``cpl_ring_full``, ``table_write_while_active``,
        ``ring4096``, ``set_write_while_halted``, ``stop_same_cycle``,
        ``w1c_same_cycle`` and ``axil_write_read`` on default,
-       ``ring_wrap64``, ``cpl_ring_page_end`` and ``enable_clear`` on
-       default and small
+       ``ring_wrap64``, ``cpl_ring_page_end``, ``enable_clear`` and
+       ``ring_resize`` on default and small
      - The narrow copies
    * - Error paths
      - SLVERR on each region of ``mulrelin_l1``, on beat 9 of the input
@@ -883,6 +883,11 @@ regression (``pytest -m regress``), and every feature keeps a run outside it.
      - Every validation rule of the rotation engine, opcodes 1 and 2
        included, and the ``ID`` value after reset
      - 80 k
+     -
+   * - ``ring_resize`` on default and small
+     - Ring size writes that clear the index bits above the new size, with
+       the same checks as on ``sm_top``
+     - 20 k
      -
    * - ``test_rot_key_fetch_middle`` on ``rot_two_sets``, default
      - SLVERR on the Galois key read after half of the key's bursts, with
