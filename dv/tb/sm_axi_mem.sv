@@ -47,6 +47,8 @@ module sm_axi_mem
   localparam int MAX_BEATS = 16;
   localparam longint unsigned LOW_WORDS = 64'd1 << MEM_WORDS_LOG2;
   localparam int PAGE_WORDS = 1024;
+  localparam int unsigned WRITES_AFTER_ERROR = 3;
+  localparam int unsigned READS_AFTER_ERROR = 4;
 
   typedef struct {
     int unsigned     seq;
@@ -129,9 +131,17 @@ module sm_axi_mem
   bit                     cpl_ring_enable;
   window_t                cpl_ring;
 
-  // output region that must see no new write address once an error went out
+  // Output region of a command that may fail. After the command's first
+  // error handshake, bursts first presented before its record are counted.
   bit                     watch_enable;
   window_t                watch_window;
+  bit              [31:0] watch_old            [longint unsigned];
+  check_word_t            watch_new            [longint unsigned];
+  bit                     command_error_seen;
+  error_event_t           command_error;
+  bit                     command_record_seen;
+  int unsigned            writes_after_error;
+  int unsigned            reads_after_error;
 
   // traffic counters, cleared by the bench between phases
   int unsigned            ar_count;
@@ -254,6 +264,123 @@ module sm_axi_mem
     b_cpl_count = 0;
     error_events.delete();
     refused_words.delete();
+    forget_command_error();
+  endfunction
+
+  function automatic void forget_command_error();
+    command_error_seen = 1'b0;
+    command_record_seen = 1'b0;
+    writes_after_error = 0;
+    reads_after_error = 0;
+  endfunction
+
+  function automatic void note_error(error_event_t event_entry);
+    error_events.push_back(event_entry);
+    if (command_error_seen) return;
+    command_error_seen = 1'b1;
+    command_error = event_entry;
+  endfunction
+
+  // Snapshots the old content of the output region before the command starts
+  function automatic void watch_output(longint unsigned lo, longint unsigned bytes,
+                                       check_word_t expected[$]);
+    watch_enable = 1'b1;
+    watch_window.lo = low_addr(lo);
+    watch_window.hi = watch_window.lo + bytes;
+    watch_old.delete();
+    watch_new.delete();
+    for (longint unsigned addr = watch_window.lo; addr < watch_window.hi; addr += 4)
+      watch_old[addr] = peek(addr);
+    foreach (expected[i]) watch_new[low_addr(expected[i].word * 4)] = expected[i];
+  endfunction
+
+  // A watch that saw no error or no record checked nothing, so it fails
+  function automatic void end_watch();
+    if (watch_enable && !command_error_seen) report("output watch ended without an error response");
+    else if (watch_enable && !command_record_seen)
+      report({"output watch ended without a record after ", command_error_text()});
+    watch_enable = 1'b0;
+  endfunction
+
+  function automatic string command_error_text();
+    return $sformatf("the %s error at cycle %0d on 0x%010h", command_error.write ? "write" : "read",
+                     command_error.cycle, command_error.addr);
+  endfunction
+
+  // A burst first presented after the cycle of the command's first error
+  // handshake was queued before the engine saw the error, and only a few may be.
+  function automatic void count_after_error(string kind, burst_t burst);
+    int unsigned count;
+    int unsigned limit;
+    if (!watch_enable || !command_error_seen || command_record_seen) return;
+    if (burst.valid_cycle <= command_error.cycle) return;
+    if (kind == "read") begin
+      reads_after_error++;
+      count = reads_after_error;
+      limit = READS_AFTER_ERROR;
+    end else begin
+      writes_after_error++;
+      count = writes_after_error;
+      limit = WRITES_AFTER_ERROR;
+    end
+    if (count > limit)
+      report($sformatf(
+             "%s presented at cycle %0d is %s burst %0d after %s, at most %0d may follow it",
+             burst_text(kind, burst),
+             burst.valid_cycle,
+             kind,
+             count,
+             command_error_text(),
+             limit
+             ));
+  endfunction
+
+  // Every write burst must have all its beats in by the time the record goes out
+  function automatic void check_record_after_error(burst_t record);
+    if (!watch_enable || !command_error_seen || command_record_seen) return;
+    command_record_seen = 1'b1;
+    $display("[%0t] mem %0d write and %0d read bursts presented after %s, record at cycle %0d",
+             $time, writes_after_error, reads_after_error, command_error_text(),
+             record.valid_cycle);
+    foreach (aw_q[i])
+    report($sformatf(
+           "%s: %0d of %0d data beats sent when the record was presented at cycle %0d",
+           burst_text("write", aw_q[i]),
+           i == 0 ? w_q.size() : 0,
+           aw_q[i].len + 1,
+           record.valid_cycle
+           ));
+    if (aw_q.size() == 0 && w_q.size() > record.len + 1)
+      report($sformatf(
+             "%0d write data beats without an address when the record was presented at cycle %0d",
+             w_q.size() - (record.len + 1),
+             record.valid_cycle
+             ));
+  endfunction
+
+  // A written output word must be the old one or the model's result
+  function automatic void check_output_word(burst_t burst, longint unsigned addr, bit [31:0] word);
+    check_word_t expected;
+    if (!watch_enable || !watch_old.exists(addr)) return;
+    if (word == watch_old[addr]) return;
+    if (watch_new.exists(addr)) begin
+      expected = watch_new[addr];
+      if (((word ^ expected.data) & expected.mask) == 0) return;
+    end else begin
+      expected.data = 32'h0;
+      expected.mask = 32'h0;
+    end
+    report($sformatf(
+           "%s presented at cycle %0d: output word 0x%010h written 0x%08h, old 0x%08h, expected 0x%08h mask 0x%08h%s",
+           burst_text("write", burst),
+           burst.valid_cycle,
+           addr,
+           word,
+           watch_old[addr],
+           expected.data,
+           expected.mask,
+           command_error_seen ? {", after ", command_error_text()} : ""
+           ));
   endfunction
 
   function automatic void drop_outstanding();
@@ -449,6 +576,7 @@ module sm_axi_mem
     if (cmd_ring_enable && burst_overlaps(burst, cmd_ring)) begin
       ar_cmd_count++;
       fetches++;
+      forget_command_error();
       fetch_valid_cycle = burst.valid_cycle;
       if (burst.len + 1 != DESC_BYTES / BYTES || burst.addr % DESC_BYTES != 0)
         report({burst_text("read", burst), ": descriptor fetch must be one aligned 64-byte burst"});
@@ -462,6 +590,7 @@ module sm_axi_mem
       if (err_rd_matches >= err_after) burst.resp = err_resp;
     end
     if (err_beat > 0) burst.err_at = err_beat > burst.len ? burst.len : err_beat;
+    if (!(cmd_ring_enable && burst_overlaps(burst, cmd_ring))) count_after_error("read", burst);
     latency = $urandom_range(lat_max, lat_min);
     burst.ready_cycle = cycle + latency;
     ar_count++;
@@ -512,28 +641,15 @@ module sm_axi_mem
         record_fetch[burst.addr]  = fetches;
       end
       burst.record = 1'b1;
+      check_record_after_error(burst);
       if (burst.len + 1 != RECORD_BYTES / BYTES || burst.addr % RECORD_BYTES != 0)
         report({burst_text("write", burst), ": record write must be one aligned 32-byte burst"});
       // W beats may lead their address, so only bursts count here
       if (rd_q.size() + aw_q.size() + b_q.size() != 0)
         report({burst_text("write", burst), ": record written with ", outstanding_text()});
     end
-    if (watch_enable && burst_overlaps(burst, watch_window)) begin
-      aw_watch_count++;
-      // an address first presented in the cycle of the error response was issued before it was seen
-      foreach (error_events[i])
-      if (burst.valid_cycle > error_events[i].cycle) begin
-        report($sformatf(
-               "%s: output write issued %0d cycles after the error response at 0x%010h",
-               burst_text(
-                   "write", burst
-               ),
-               burst.valid_cycle - error_events[i].cycle,
-               error_events[i].addr
-               ));
-        break;
-      end
-    end
+    if (watch_enable && burst_overlaps(burst, watch_window)) aw_watch_count++;
+    if (!burst.record) count_after_error("write", burst);
     burst.resp = RESP_OKAY;
     burst.err_at = 0;
     if (err_wr_enable && burst_overlaps(burst, err_wr_window)) begin
@@ -569,6 +685,7 @@ module sm_axi_mem
           word = peek(base + 4 * w);
           for (int b = 0; b < 4; b++)
           if (data_beat.strb[4*w+b]) word[8*b+:8] = data_beat.data[32*w+8*b+:8];
+          check_output_word(burst, base + 4 * w, word);
           poke(base + 4 * w, word);
         end
       end
@@ -706,7 +823,7 @@ module sm_axi_mem
             event_entry.addr  = rd_q[index].addr;
             event_entry.beat  = rd_q[index].beat;
             event_entry.cycle = cycle;
-            error_events.push_back(event_entry);
+            note_error(event_entry);
           end
           rd_q[index].beat++;
           if (rd_q[index].beat > rd_q[index].len) rd_q.delete(index);
@@ -754,7 +871,7 @@ module sm_axi_mem
             event_entry.addr  = b_q[index].addr;
             event_entry.beat  = 0;
             event_entry.cycle = cycle;
-            error_events.push_back(event_entry);
+            note_error(event_entry);
           end
           if (b_q[index].record) b_cpl_count++;
           b_q.delete(index);

@@ -686,9 +686,7 @@ task test_rw_error_same_cycle();
   u_mem.err_after = 1;
   u_mem.err_hold = 1'b1;
   u_mem.clear_counters();
-  u_mem.watch_enable = 1'b1;
-  u_mem.watch_window.lo = desc.addr_out;
-  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  u_mem.watch_output(desc.addr_out, out_bytes(desc, set), expected);
   expected_tags.push_back(desc.tag);
   submit(1);
 
@@ -744,7 +742,7 @@ task test_rw_error_same_cycle();
   reg_script(steps, "after a read and a write error in one cycle");
 
   // the same command again, now without errors
-  u_mem.watch_enable = 1'b0;
+  u_mem.end_watch();
   u_mem.err_hold = 1'b0;
   if (cmd_size < 2) fail("command ring too small to repeat the command");
   desc.tag = desc.tag ^ 32'h8000_0000;
@@ -901,7 +899,7 @@ endfunction
 // ws, +write for writes), with a copy queued behind it. RESUME and
 // FATAL_CLEAR are written at random times while it runs, also while its
 // AXI_ERROR record waits for its write response, and must be ignored, so the
-// ring still halts, and no output write may follow the error. While halted,
+// ring still halts. The memory checks the bursts after the error. While halted,
 // writes to ERR_INFO and ERR_ADDR and a FATAL_CLEAR change nothing. The error
 // registers keep the error through RESUME and are cleared by the next
 // descriptor fetch, and the copy runs bit-exact.
@@ -946,9 +944,7 @@ task test_error_rules();
   fork
     count_window_bursts();
   join_none
-  u_mem.watch_enable = 1'b1;
-  u_mem.watch_window.lo = desc.addr_out;
-  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  u_mem.watch_output(desc.addr_out, out_bytes(desc, set), expected);
   if (write) begin
     u_mem.err_wr_enable  = 1'b1;
     u_mem.err_wr_window  = window;
@@ -997,7 +993,7 @@ task test_error_rules();
   expect_record(0, desc.tag, RECORD_AXI_ERROR, info, err_addr, "error_rules record");
   u_mem.err_rd_enable = 1'b0;
   u_mem.err_wr_enable = 1'b0;
-  u_mem.watch_enable = 1'b0;
+  u_mem.end_watch();
   failed_bursts = window_bursts;
   push_err_regs(steps, info, err_addr);
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));

@@ -827,9 +827,7 @@ task test_axi_error(string target, bit write);
   $display("[%0t] TB error window 0x%010h..0x%010h on %0s, response %0d from burst %0d", $time,
            window.lo, window.hi, channel, u_mem.err_resp, u_mem.err_after);
   u_mem.clear_counters();
-  u_mem.watch_enable = 1'b1;
-  u_mem.watch_window.lo = desc.addr_out;
-  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  u_mem.watch_output(desc.addr_out, out_bytes(desc, set), expected);
   expected_tags.push_back(desc.tag);
   submit(1);
   wait_records(1, timeout_cycles);
@@ -844,7 +842,7 @@ task test_axi_error(string target, bit write);
   reg_script(steps, "after an AXI error");
 
   // the same command again, now without errors
-  u_mem.watch_enable  = 1'b0;
+  u_mem.end_watch();
   u_mem.err_rd_enable = 1'b0;
   u_mem.err_wr_enable = 1'b0;
   if (cmd_size < 2) fail("command ring too small to repeat the command");
@@ -973,9 +971,7 @@ task test_slverr_column();
 
   // the failing command and a clean copy behind it
   u_mem.clear_counters();
-  u_mem.watch_enable = 1'b1;
-  u_mem.watch_window.lo = desc.addr_out;
-  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  u_mem.watch_output(desc.addr_out, out_bytes(desc, set), expected);
   second = desc;
   second.tag = desc.tag ^ 32'h8000_0000;
   write_desc(1, second);
@@ -1008,7 +1004,7 @@ task test_slverr_column();
 
   // the copy runs after RESUME and must be bit-exact
   u_mem.err_rd_enable = 1'b0;
-  u_mem.watch_enable  = 1'b0;
+  u_mem.end_watch();
   u_mem.fill(desc.addr_out, out_bytes(desc, set) / 4, 32'h5A5A_5A5A);
   resume();
   wait_records(2, timeout_cycles);
