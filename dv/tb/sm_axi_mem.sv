@@ -119,6 +119,12 @@ module sm_axi_mem
   bit                     err_hold;
   bit                     err_pair;
 
+  // A write address in this window waits for its data beats, so that its
+  // response can come back right after the address handshake
+  bit                     aw_hold_enable;
+  window_t                aw_hold_window;
+  int unsigned            aw_hold_cycles;
+
   // slow write responses
   bit                     bdelay_enable;
   window_t                bdelay_window;
@@ -232,6 +238,8 @@ module sm_axi_mem
       bdelay_window.hi = value;
     end
     if (!$value$plusargs("bdelay_cycles=%d", bdelay_cycles)) bdelay_cycles = 4000;
+    aw_hold_enable = 1'b0;
+    aw_hold_cycles = 64;
 
     watch_enable = 1'b0;
     cmd_ring_enable = 1'b0;
@@ -765,6 +773,16 @@ module sm_axi_mem
     b_seq  = b_q[index].seq;
   endfunction
 
+  // Gives up after aw_hold_cycles, because the master need not send data ahead of its address
+  function automatic bit aw_held();
+    int unsigned waiting;
+    if (!overlaps(low_addr(longint'(s_axi_awaddr)), 1, aw_hold_window)) return 1'b0;
+    if (cycle - aw_valid_cycle >= aw_hold_cycles) return 1'b0;
+    waiting = 0;
+    foreach (aw_q[i]) waiting += aw_q[i].len + 1;
+    return w_q.size() < waiting + int'(s_axi_awlen) + 1;
+  endfunction
+
   function automatic bit stall();
     return $urandom_range(99) < stall_pct;
   endfunction
@@ -886,7 +904,9 @@ module sm_axi_mem
 
       // ready stalls
       s_axi_arready <= !stall();
-      s_axi_awready <= !stall();
+      if (aw_hold_enable)
+        s_axi_awready <= s_axi_awvalid && !s_axi_awready && !aw_held() && !stall();
+      else s_axi_awready <= !stall();
       s_axi_wready  <= !stall();
     end
   end

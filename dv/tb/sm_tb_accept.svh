@@ -859,6 +859,9 @@ task error_window(string target, desc_t desc, set_t set, output window_t window)
   end else if (target == "out") begin
     window.lo = desc.addr_out;
     window.hi = desc.addr_out + out_bytes(desc, set);
+  end else if (target == "out_first") begin
+    window.lo = desc.addr_out;
+    window.hi = desc.addr_out + 1;
   end else begin
     window.lo = ws_base;
     window.hi = ws_base + ws_limbs(set) * lb;
@@ -903,6 +906,9 @@ endfunction
 // writes to ERR_INFO and ERR_ADDR and a FATAL_CLEAR change nothing. The error
 // registers keep the error through RESUME and are cleared by the next
 // descriptor fetch, and the copy runs bit-exact.
+// +target=out_first fails only the write response of the output burst at
+// ADDR_OUT, and the memory takes that address only once its data beats are in.
+// The error then comes back while the bursts behind it are still queued.
 // With +key_percent=P the key read that fails is the one after P % of the
 // key's full bursts, so that the error can land in the middle of the key
 // fetch instead of in its first limb. The log line gives the failing burst's
@@ -927,6 +933,7 @@ task test_error_rules();
   need_case();
   if (!$value$plusargs("target=%s", target)) target = "key";
   write = $test$plusargs("write") != 0;
+  if (target == "out_first" && !write) fail("error_rules: +target=out_first needs +write");
   reg_override[REG_CMD_LOG2SIZE] = 2;
   program_case();
   first_command(desc, set);
@@ -961,6 +968,10 @@ task test_error_rules();
   u_mem.bdelay_enable = 1'b1;
   u_mem.bdelay_window = u_mem.cpl_ring;
   u_mem.bdelay_cycles = 1000000;
+  if (target == "out_first") begin
+    u_mem.aw_hold_enable = 1'b1;
+    u_mem.aw_hold_window = window;
+  end
   u_mem.clear_counters();
   expected_tags.push_back(desc.tag);
   submit(2);
@@ -990,9 +1001,13 @@ task test_error_rules();
   info = err_info_word(u_mem.error_events[0].write, u_mem.error_events[0].write ? u_mem.err_wr_resp :
                        u_mem.err_resp);
   err_addr = u_mem.error_events[0].addr;
+  if (target == "out_first" && (!u_mem.error_events[0].write || err_addr != desc.addr_out))
+    fail($sformatf("error_rules: first error at 0x%010h, not on the write response at ADDR_OUT",
+                   err_addr));
   expect_record(0, desc.tag, RECORD_AXI_ERROR, info, err_addr, "error_rules record");
   u_mem.err_rd_enable = 1'b0;
   u_mem.err_wr_enable = 1'b0;
+  u_mem.aw_hold_enable = 1'b0;
   u_mem.end_watch();
   failed_bursts = window_bursts;
   push_err_regs(steps, info, err_addr);

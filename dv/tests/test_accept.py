@@ -24,6 +24,7 @@ CI_RUNS = {
     "slverr_output_write-small-s321", "slverr_key_fetch-small-s322",
     "reset_halted", "axil_write_read", "w1c_same_cycle", "rw_error", "stop_same_cycle", "ring4096",
     "fatal_rules", "key_middle_small", "reset_running_small", "memory_order_small",
+    "output_error-default", "output_error-small",
 }
 
 
@@ -224,6 +225,21 @@ def test_random_rule(ident, build, seed, shape, test, extra, bench, sim_timeout)
                 f"+err_resp={rng.choice([2, 3])}", f"+axil_unaligned_pct={rng.choice([10, 40])}"]
     plusargs += extra + memory_profile(seed) + seed_args(seed)
     run(binary, BUILD / f"tb_{build}" / f"accept_{ident}_s{seed}.log", plusargs, sim_timeout)
+
+
+# SLVERR on the write response of the output burst at ADDR_OUT of mulrelin_l1, one cycle
+# after its last data beat, with the checks of error_rules: build
+OUTPUT_ERROR_BUILDS = ["default", "small"]
+
+
+@pytest.mark.parametrize("build", [ci_param(build, ident=f"output_error-{build}")
+                                   for build in OUTPUT_ERROR_BUILDS])
+def test_output_error(build, bench, make_case, tb_seed, sim_timeout):
+    """The record names ADDR_OUT, and the bursts after the error keep the abort rule."""
+    extra = ["+target=out_first", "+write", "+err_resp=2", "+err_after=1", "+blat_min=1",
+             "+blat_max=1"]
+    run_on_case("error_rules", "mulrelin_l1", build, extra, "output_error", bench, make_case,
+                tb_seed, sim_timeout)
 
 
 # SLVERR on the key read that follows a given share of the key's full bursts, so that
