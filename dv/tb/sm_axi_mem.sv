@@ -311,8 +311,10 @@ module sm_axi_mem
   endfunction
 
   function automatic string command_error_text();
-    return $sformatf("the %s error at cycle %0d on 0x%010h", command_error.write ? "write" : "read",
-                     command_error.cycle, command_error.addr);
+    string channel;
+    channel = command_error.write ? "write" : "read";
+    return $sformatf("the %s error at cycle %0d on 0x%010h", channel, command_error.cycle,
+                     command_error.addr);
   endfunction
 
   // A burst first presented after the cycle of the command's first error
