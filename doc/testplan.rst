@@ -128,8 +128,8 @@ seed of their ``run.sh``.
        with SLVERR on default and small and DECERR on default. One
        ``slverr_column`` run per column pass kind (``TEN2.1``, ``Z2.3``,
        ``CP2.0`` and ``ACCP0.0``). ``rw_error``, ``fatal_after_command``,
-       ``fatal_rules``, ``bad_param`` on default and small, and the random
-       errors of the small build
+       ``fatal_rules``, ``bad_param`` and ``test_output_error`` on default
+       and small, and the random errors of the small build
      - The other five column errors, the ``mulrelin_l4_d3`` key error, the
        random errors and error rules on default and mid, ``rw_error_mid``,
        and ``key_middle`` at 40, 55 and 70 %
@@ -174,6 +174,19 @@ back to the model to be decrypted. The memory BFM returns reads with random
 latency up to beyond 300 cycles, out of order across IDs and interleaved,
 deasserts ready at random, returns write responses out of order, injects SLVERR
 or DECERR by address, and checks 4 KiB crossings and write windows.
+
+In the error tests the BFM also checks the traffic after the first error of
+the failing command, which is the first SLVERR or DECERR since its descriptor
+fetch. It counts the bursts whose address is first presented after the cycle
+of that beat's or response's handshake and before the command's record, leaving
+out the record and the next descriptor fetch, and fails the test on a fourth
+write or a fifth read. When the record is presented, every write burst must
+have sent all its data beats, with ``WLAST`` on the last one. Every word that
+the command writes into its output region must equal the word that was there
+before the command or the model's result at that address. A watch that ends
+without an error or without a record fails too. The BFM sees only the port, so
+it cannot tell a burst that the engine queued before the error from one it
+issued afterwards, and a new burst within the counts passes.
 
 In ``make regress`` each model case runs on the default build, and the cases
 that fit and are not slow also run on the narrow, mid and small builds. The directed scenarios of
@@ -251,12 +264,12 @@ only.
        given burst on. For the key the given bursts (1, 5 and 7) fail the
        first limb or two of the key, and ``test_key_fetch_middle`` puts the
        error in the middle of the key fetch. The record, ``ERR_INFO`` and
-       ``ERR_ADDR`` must name the first failing burst, the ring must halt, no
-       output write address may be presented after the cycle of the first
-       error response, and the same command must run bit-exact after
-       ``RESUME``. On ``mulrelin_l4_d3`` the input error is put on beat 9 of
-       each failing burst only (``+err_beat=9``), so the record must still
-       name the start of that burst
+       ``ERR_ADDR`` must name the first failing burst, the ring must halt,
+       the traffic after the error is checked as described above, and the
+       same command must run bit-exact after ``RESUME``. On
+       ``mulrelin_l4_d3`` the input error is put on beat 9 of each failing
+       burst only (``+err_beat=9``), so the record must still name the start
+       of that burst
    * - ``err_desc_fetch``, ``err_record_fatal``
      - SLVERR or DECERR on a descriptor fetch (an ``AXI_ERROR`` record with
        tag zero, then a record with clear error fields for the next
@@ -268,8 +281,8 @@ only.
        SCALE_B, MODUP or PCONV), swept over nine limbs, failing tiles and
        memory timings of ``mulrelin_l4_d3``. The abort lands while sm_bconv
        streams tiles. The record must say ``AXI_ERROR`` with the failing
-       burst, the ring must halt with a second command queued, no output
-       write may follow the error, and the queued command must be bit-exact
+       burst, the ring must halt with a second command queued, the traffic
+       after the error is checked, and the queued command must be bit-exact
        after ``RESUME``
    * - ``ring_wrap``
      - Five runs of the ``mulrelin_l1`` command through a two-entry command
@@ -394,8 +407,8 @@ only.
      - The first read error (SLVERR) and the first write error (DECERR) of a
        MUL_RELIN taken in the same cycle in mid-command. The memory holds
        both until it can send them together. ``ERR_INFO``, ``ERR_ADDR`` and
-       the record must name the read, no output write may follow, and the
-       command runs bit-exact after ``RESUME``
+       the record must name the read, the traffic after the errors is
+       checked, and the command runs bit-exact after ``RESUME``
    * - ``test_accept.py::test_random_rule``, ``error_rules_key``,
        ``error_rules_ws_write``
      - A random case's first command fails on a key read (default build) or
@@ -405,6 +418,15 @@ only.
        still halt. While halted, writes to ``ERR_INFO`` and ``ERR_ADDR`` and
        ``FATAL_CLEAR`` change nothing, ``RESUME`` keeps the error registers,
        the next descriptor fetch clears them, and the copy is bit-exact
+   * - ``test_accept.py::test_output_error``
+     - ``error_rules`` on ``mulrelin_l1`` with SLVERR on the write response
+       of the output burst at ``ADDR_OUT`` only (``+target=out_first``), on
+       the default and small builds. The BFM takes that address only once
+       all its data beats are in, up to 64 cycles, and answers one cycle
+       later, so the error arrives while later output bursts are still
+       queued and two of them are presented after it. The record and
+       ``ERR_ADDR`` must name ``ADDR_OUT`` with ``ERR_INFO`` 0x112, and the
+       traffic after the error is checked as above
    * - ``test_accept.py::test_random_rule``, ``fatal_rules``
      - A record write fails on a random case of the small build.
        ``RESUME`` does not clear ``FATAL``, a ``FATAL_CLEAR`` that fails
@@ -428,10 +450,9 @@ only.
    * - ``test_accept.py::test_key_fetch_middle``
      - SLVERR or DECERR on the key read that follows 40 to 70 % of the key's
        full bursts, on random MUL_RELIN cases with two to four digits on the
-       default, mid and small builds, with the checks of ``error_rules``. No
-       output write may follow the error. The test fails unless the failing
-       read comes between a quarter and three quarters of the key bursts that
-       the clean copy reads
+       default, mid and small builds, with the checks of ``error_rules``.
+       The test fails unless the failing read comes between a quarter and
+       three quarters of the key bursts that the clean copy reads
    * - ``test_accept.py::test_in_traffic``, ``reset_running``
      - Resets while the first command of ``mulrelin_l1`` or
        ``mulrelin_l4_d3`` runs, at points drawn over all the bursts of a
