@@ -686,9 +686,7 @@ task test_rw_error_same_cycle();
   u_mem.err_after = 1;
   u_mem.err_hold = 1'b1;
   u_mem.clear_counters();
-  u_mem.watch_enable = 1'b1;
-  u_mem.watch_window.lo = desc.addr_out;
-  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  u_mem.watch_output(desc.addr_out, out_bytes(desc, set), expected);
   expected_tags.push_back(desc.tag);
   submit(1);
 
@@ -744,7 +742,7 @@ task test_rw_error_same_cycle();
   reg_script(steps, "after a read and a write error in one cycle");
 
   // the same command again, now without errors
-  u_mem.watch_enable = 1'b0;
+  u_mem.end_watch();
   u_mem.err_hold = 1'b0;
   if (cmd_size < 2) fail("command ring too small to repeat the command");
   desc.tag = desc.tag ^ 32'h8000_0000;
@@ -861,6 +859,9 @@ task error_window(string target, desc_t desc, set_t set, output window_t window)
   end else if (target == "out") begin
     window.lo = desc.addr_out;
     window.hi = desc.addr_out + out_bytes(desc, set);
+  end else if (target == "out_first") begin
+    window.lo = desc.addr_out;
+    window.hi = desc.addr_out + 1;
   end else begin
     window.lo = ws_base;
     window.hi = ws_base + ws_limbs(set) * lb;
@@ -901,10 +902,13 @@ endfunction
 // ws, +write for writes), with a copy queued behind it. RESUME and
 // FATAL_CLEAR are written at random times while it runs, also while its
 // AXI_ERROR record waits for its write response, and must be ignored, so the
-// ring still halts, and no output write may follow the error. While halted,
+// ring still halts. The memory checks the bursts after the error. While halted,
 // writes to ERR_INFO and ERR_ADDR and a FATAL_CLEAR change nothing. The error
 // registers keep the error through RESUME and are cleared by the next
 // descriptor fetch, and the copy runs bit-exact.
+// +target=out_first fails only the write response of the output burst at
+// ADDR_OUT, and the memory takes that address only once its data beats are in.
+// The error then comes back while the bursts behind it are still queued.
 // With +key_percent=P the key read that fails is the one after P % of the
 // key's full bursts, so that the error can land in the middle of the key
 // fetch instead of in its first limb. The log line gives the failing burst's
@@ -929,6 +933,7 @@ task test_error_rules();
   need_case();
   if (!$value$plusargs("target=%s", target)) target = "key";
   write = $test$plusargs("write") != 0;
+  if (target == "out_first" && !write) fail("error_rules: +target=out_first needs +write");
   reg_override[REG_CMD_LOG2SIZE] = 2;
   program_case();
   first_command(desc, set);
@@ -946,9 +951,7 @@ task test_error_rules();
   fork
     count_window_bursts();
   join_none
-  u_mem.watch_enable = 1'b1;
-  u_mem.watch_window.lo = desc.addr_out;
-  u_mem.watch_window.hi = desc.addr_out + out_bytes(desc, set);
+  u_mem.watch_output(desc.addr_out, out_bytes(desc, set), expected);
   if (write) begin
     u_mem.err_wr_enable  = 1'b1;
     u_mem.err_wr_window  = window;
@@ -965,6 +968,10 @@ task test_error_rules();
   u_mem.bdelay_enable = 1'b1;
   u_mem.bdelay_window = u_mem.cpl_ring;
   u_mem.bdelay_cycles = 1000000;
+  if (target == "out_first") begin
+    u_mem.aw_hold_enable = 1'b1;
+    u_mem.aw_hold_window = window;
+  end
   u_mem.clear_counters();
   expected_tags.push_back(desc.tag);
   submit(2);
@@ -994,10 +1001,14 @@ task test_error_rules();
   info = err_info_word(u_mem.error_events[0].write, u_mem.error_events[0].write ? u_mem.err_wr_resp :
                        u_mem.err_resp);
   err_addr = u_mem.error_events[0].addr;
+  if (target == "out_first" && (!u_mem.error_events[0].write || err_addr != desc.addr_out))
+    fail($sformatf("error_rules: first error at 0x%010h, not on the write response at ADDR_OUT",
+                   err_addr));
   expect_record(0, desc.tag, RECORD_AXI_ERROR, info, err_addr, "error_rules record");
   u_mem.err_rd_enable = 1'b0;
   u_mem.err_wr_enable = 1'b0;
-  u_mem.watch_enable = 1'b0;
+  u_mem.aw_hold_enable = 1'b0;
+  u_mem.end_watch();
   failed_bursts = window_bursts;
   push_err_regs(steps, info, err_addr);
   steps.push_back(step_expect(REG_STATUS, STATUS_ACTIVE | STATUS_HALTED, 32'hF));
