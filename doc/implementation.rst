@@ -6,7 +6,8 @@ default build is synthesized at full size and timed before placement. A
 reduced build is laid out one unit at a time and simulated at gate level,
 because the whole block is far larger than one layout run can take on our
 machine. All runs read the same constraints (``syn/constraint.sdc``), which
-hold no timing exception.
+hold no timing exception. The whole-block timing before placement drives the
+reset port ideally, as described below.
 
 Synthesis
 ---------
@@ -15,7 +16,7 @@ Synthesis
 ``LOGN_MAX = 14``, ``L_MAX = 8``, 256-bit AXI) and times it with OpenSTA at the
 slow corner against the 2,780 ps clock. The run is bottom-up
 (``syn/run_synth.sh -u``). Each of the seven units is synthesized in a run of
-its own with its hierarchy kept, four runs at a time, and sm_top is then
+its own with its hierarchy kept, several runs at a time, and sm_top is then
 synthesized with the units as black boxes. The netlists are joined and timed
 as one design, so a path that crosses units is timed as it would be in a
 single run.
@@ -24,15 +25,26 @@ We split the run because Yosys maps each unit instance separately. A single
 run of the whole design spent over 40 minutes in Yosys's optimization before
 it reached technology mapping. Mapping uses the ABC area script (``-a``),
 which is about four times faster on the multipliers than the speed script.
-Before placement the clock is ideal and only data pins are timed, because the
-reset has no buffer tree yet.
+
+Before placement the clock is ideal. Every path from ``rst_n`` is timed, with
+the same input delay as any other port. Inside each unit Yosys has already
+buffered the reset to a fanout of ten, and those buffers and the reset logic
+behind them are timed as they stand. Only the net from the port to the 318
+unit inputs has no buffer tree yet, so ``syn/sta.tcl`` sets ``sm_ideal_reset``
+and the SDC then drives that one net with a zero transition instead of a
+BUFx2. The layout runs drive ``rst_n`` like every other input and buffer the
+net themselves.
 
 The default build meets 360 MHz before placement with 751 ps of setup slack
-and no failing endpoint (``make synth``). This synthesis was made before the
-constant RAM write of sm_cmd was moved after its write response, which added
-one flop and its select logic to the register slave, and it has not been
-repeated since. The gate-level run of sm_cmd below uses a netlist synthesized
-after that change.
+and no failing endpoint, reset paths included. We ran ``make synth
+SYNTH_JOBS=3`` on the present RTL except for the ring index change of sm_cmd,
+and stopped its timing step, which would have timed the old sm_cmd. We then
+synthesized sm_cmd again after that change (``syn/run_synth.sh -N -t
+sm_cmd -n full/sm_cmd -a`` with the build's parameters) and timed the joined
+netlists with ``syn/run_synth.sh -u -k -a -n full -p 10``. No other
+synthesized file changed in between. The units were synthesized in 23 minutes
+of wall time on 8 cores that two layout runs shared, and the timing took
+4 minutes and 11.6 GiB of memory.
 
 .. list-table::
    :header-rows: 1
@@ -45,23 +57,23 @@ after that change.
      - Macros
      - Worst setup slack
    * - sm_cmd
-     - 68,229
-     - 22,126.8
-     - 8,760
-     - 4
-     - +1,471 ps
+     - 8,935
+     - 15,980.6
+     - 1,358
+     - 16
+     - +1,427 ps
    * - sm_dma
      - 67,207
      - 9,707.8
      - 11,565
      - 0
-     - +1,052 ps
+     - +1,198 ps
    * - sm_spad
      - 462,494
      - 399,841.5
      - 12,120
      - 128
-     - +1,190 ps
+     - +1,414 ps
    * - sm_ntt
      - 1,043,447
      - 115,779.9
@@ -69,74 +81,71 @@ after that change.
      - 0
      - +751 ps
    * - sm_mac
-     - 839,709
-     - 94,144.4
-     - 25,694
+     - 840,272
+     - 94,155.0
+     - 25,695
      - 0
-     - +862 ps
+     - +1,035 ps
    * - sm_bconv (with sm_scale)
-     - 1,546,582
-     - 177,560.3
-     - 61,994
-     - 0
-     - +786 ps
+     - 1,412,985
+     - 160,320.9
+     - 46,182
+     - 12
+     - +985 ps
    * - sm_seq
-     - 30,006
-     - 4,030.4
+     - 30,056
+     - 4,031.3
      - 4,621
      - 0
-     - +1,719 ps
+     - +1,583 ps
    * - sm_top glue
      - 2
      - 0.1
      - 0
      - 0
-     - +904 ps
+     - +812 ps
    * - Total
-     - 4,057,676
-     - 823,191.2
-     - 147,376
-     - 132
+     - 3,865,398
+     - 799,817.1
+     - 124,163
+     - 156
      - +751 ps
 
 The area counts standard cells and RAM macros, and most of the scratchpad's
 area is its 128 macros. A unit's slack is that of the worst path that ends in
-it. The ten worst register groups of the same run are listed below.
+it, and the glue's is that of the ports of sm_top. The ten worst register
+groups of the same run are listed below.
 
 =========== ============ =============================================================
 Slack (ps)  Arrival (ps) Start and end
 =========== ============ =============================================================
 751         2,010        ``u_ntt/st_active_reg`` to ``u_ntt/u_twiddle/g_unit[*].u_mul/s1_x_reg`` (992 endpoints)
-786         1,975        ``u_bconv/u_wr/u_fifo`` output flop to ``u_bconv/u_feed.credit_reg``
-862         1,896        same start to ``u_mac/active_reg``
-864         1,895        same start to ``u_mac/done_reg``
-871         1,900        same start to ``u_mac/remain_reg``
-895         1,864        same start to ``u_bconv/u_feed.step_reg``
-898         1,874        same start to ``u_bconv/u_feed.tin_req_word``
-904         1,042        ``s_axil_wvalid`` to ``s_axil_wready``
-906         1,855        ``u_bconv/u_wr/u_fifo`` output flop to ``u_bconv/u_feed.tin_req_slot``
-908         1,853        same start to ``u_bconv/u_feed.group_reg``
+812         1,134        ``rst_n`` to ``s_axil_rvalid``
+856         1,090        ``rst_n`` to ``s_axil_wready``
+898         1,048        ``rst_n`` to ``s_axil_arready``
+910         1,036        ``rst_n`` to ``s_axil_awready``
+923         1,023        ``rst_n`` to ``s_axil_bvalid``
+985         1,785        ``u_dma/u_rd/u_spin`` output flop to ``u_bconv/u_wr/u_fifo/wr_ptr_reg``
+1,013       1,748        same start to ``u_bconv/u_feed.credit_reg``
+1,027       1,733        ``u_ntt/dp_scale_reg`` to ``u_ntt/u_datapath/g_unit[*].u_butterfly/u_mul/s1_x_reg`` (992 endpoints)
+1,035       1,724        ``u_dma/u_rd/u_spin`` output flop to ``u_mac/active_reg``
 =========== ============ =============================================================
 
 The worst path runs from the active flag of an sm_ntt stage into the operand
-select of the twiddle multipliers. Most of the others start at the head of the
-output FIFO of sm_bconv and pass through the bank arbitration of the
-scratchpad into the grant of another requester, which is why sm_mac and the
-tile reader of sm_bconv show up as well. Both groups have more than a quarter
-of the cycle left.
+select of the twiddle multipliers. Next come the AXI4-Lite handshakes of
+sm_cmd, which are gated by ``rst_n`` so that no port accepts a transfer in
+reset. They count from the port's input delay of 834 ps through the reset
+buffers of sm_cmd into the output delay of the port, and keep over 800 ps.
+The others start at the head of the word FIFO of sm_dma's read engine and pass
+through the bank arbitration of the scratchpad into the grant of another
+requester, which is why sm_bconv and sm_mac show up as well. Every group has
+more than a quarter of the cycle left.
 
-The units were synthesized side by side in 95 minutes of wall time on a shared
-8-core machine, and timing the joined netlist took 7 minutes and 12.2 GiB of
-memory. After its last change (one compare on the stage's active flag, which
-lets stages shorter than the twiddle warm-up finish) sm_ntt was synthesized
-again in 32 minutes with ``syn/run_synth.sh -N -t sm_ntt -n full/sm_ntt -a``.
-The figures above then come from ``syn/run_synth.sh -u -k``, which times it
-with the other units. Before that change sm_ntt had 1,041,047 cells and a
-worst slack of +768 ps. The other units did not change.
-
-Reworking sm_mac into 32 shared lanes took it from 963,652 cells to 841,338
-in unit runs with the same script (``syn/run_synth.sh -t sm_mac -n mac_before
--a`` on the old RTL and ``-n mac_after -a`` on the new).
+Moving the output FIFO of sm_bconv_wr and the prime table of sm_cmd into
+register files took sm_bconv from 1,546,582 cells to 1,412,985 and sm_cmd from
+68,229 to 8,935, against the synthesis of release 1.0. sm_mac has 563 cells
+more than then and sm_seq 50 more, and sm_dma, sm_spad and sm_ntt have the
+same counts.
 
 Arrays and RAM macros
 ---------------------
