@@ -647,11 +647,21 @@ and their wall times are counted as follows.
 Port delays
 ~~~~~~~~~~~
 
-The port delays in ``syn/constraint.sdc`` are measured from the clock at a
-flop of the unit, not from the clock port, because every neighbour sits on the
-same clock tree. With the clock port as the reference, the 40 ps input hold
-margin met about 200 ps of clock insertion delay in sm_seq, and hold repair
-ran out of buffers after inserting 5,906 of them.
+Every port of a block faces a flop of a sibling block or of the host on the
+same clock, so ``syn/constraint.sdc`` gives each side 30 % of the cycle for
+setup (834 ps) and one hold figure, ``port_hold`` (20 ps), to both. An output
+must not change until 20 ps after the clock, and an input is assumed to change
+no earlier than that. A wire between two blocks is then checked for hold by
+both of their runs with the same margin, so the hold slack of the routed
+blocks carries over to the wires between them.
+
+The port delays are measured from the clock at a flop of the block, not from
+the clock port, because every neighbour sits on the same clock tree. With the
+clock port as the reference, an input hold margin of 40 ps met about 200 ps of
+clock insertion delay in sm_seq, and hold repair ran out of buffers after
+inserting 5,906 of them. The figures assume that two neighbouring blocks see
+about the same insertion delay, which no run checks, because the blocks are
+laid out one at a time.
 
 Gate-level simulation
 ---------------------

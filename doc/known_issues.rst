@@ -23,10 +23,12 @@ Rotation engine
   and the 19 more of ``make regress``. ROTATE meets its utilization target
   and the rotate-and-sum circuit its end-to-end target (README). These checks
   of the rotation engine have not been made yet: ``make synth`` of
-  ``sm_rot_top``, and of ``sm_top`` after the rotation options were added
-  (only a coarse Yosys count of sm_top at the reduced build was made, 15,771
-  word-level cells before and after), cover points for the rotation corners,
-  and the layout of sm_auto. The one-seed run of the rotate-and-sum circuit
+  ``sm_rot_top``, cover points for the rotation corners, and the layout of
+  sm_auto. ``make synth`` of ``sm_top`` now includes the rotation options
+  (``doc/implementation.rst``), but the synthesis of release 1.0 predates both
+  them and the register files, so no figure shows the cells of the options
+  alone. A coarse Yosys count of sm_top at the reduced build gave 15,771
+  word-level cells before and after them. The one-seed run of the rotate-and-sum circuit
   (``test_rot_e2e``) is in ``make regress`` only, because it was added after
   the last two-core measurement of CI.
 - The bounded rotation tasks of the read-before-write proof (``rot_slot`` and
@@ -79,9 +81,11 @@ Missed targets
   together (``doc/implementation.rst``). For sm_bconv and sm_spad we checked their modules from
   the netlist of the whole layout build, put where the script looks for a
   unit netlist, since their RTL has not changed since that synthesis. The
-  other units were synthesized from the RTL of that time. These checks predate
-  the register files of sm_bconv_wr's output FIFO and sm_cmd's prime table and
-  the ports added for the rotation engine, and have not been run again since.
+  other units were synthesized from the RTL of that time. Except for sm_cmd,
+  these checks predate the register file of sm_bconv_wr's output FIFO and the
+  ports added for the rotation engine, and have not been run again since.
+  sm_cmd, with its prime-table register files and the ring index change,
+  passes both checks (``GLS_UNITS=sm_cmd make gls``).
 
 Verification
 ------------
@@ -122,6 +126,18 @@ Verification
   about 80 minutes, which has still to be shown. CI has not been timed on
   eight cores with its present content. A CI run also needs about 15 GB of
   disk, 8 GB of it for the build folders of the mutants.
+- Before placement the whole-block timing of ``make synth`` drives the
+  reset net from the port of sm_top to its 318 unit inputs with a zero
+  transition, because that net has no buffer tree yet. The reset buffers
+  inside the units and the logic behind them are timed. The buffer tree of
+  that top-level net is timed in no run, because sm_top is not laid out.
+- The bench checks the traffic after an AXI error from the port only. It
+  counts the bursts presented after the cycle of the failing handshake, so a
+  burst whose valid rises in that same cycle is not counted, and it cannot
+  tell a burst that the engine queued before the error from one issued after
+  it. In the other error runs of ``make test`` at most one write and two
+  reads followed the error, so only ``test_output_error`` loads the limit of
+  three writes.
 - The command-ring progress proof assumes that sm_dma and sm_seq answer every
   request. That sm_seq completes every command is shown in simulation only.
   The simulation checks the bound in the engine's own cycles, not the bound in
