@@ -200,5 +200,6 @@ fixes are in the design.
      - low
      - The budget was corrected. The expected total stays about 1.1 times the
        butterfly bound.
-     - The rotation engine's utilization measurement, which prints sm_ntt's
-       idle cycles. It has not been run yet (``doc/known_issues.rst``).
+     - The rotation engine's utilization measurement (``make util``), which
+       prints sm_ntt's idle cycles: 108,542 of 810,110 at N = 2^14, l = 8,
+       dnum = 2 (README).
