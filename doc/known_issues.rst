@@ -19,7 +19,7 @@ Rotation engine
 ---------------
 
 - ``sm_rot_top`` runs ROTATE, CONJ and GALOIS end to end, bit-exact and
-  decrypting to the rotated slots, in the 13 rotation items of ``make test``
+  decrypting to the rotated slots, in the 16 rotation items of ``make test``
   and the 19 more of ``make regress``. ROTATE meets its utilization target
   and the rotate-and-sum circuit its end-to-end target (README). These checks
   of the rotation engine have not been made yet: ``make synth`` of
