@@ -368,8 +368,13 @@ Layout by unit
 ~~~~~~~~~~~~~~
 
 The table gives the cells of each unit in the ABC area synthesis above and how
-far its layout got. Only sm_seq has fewer than 40,000 cells, and it is the one
-unit routed whole. A block counts for every instance of it in its unit.
+far its layout got. sm_cmd and sm_bconv have moved some arrays into register
+files since that synthesis, so their counts come from unit runs with the same
+script: sm_bconv from the run given under the array table, and sm_cmd from the
+synthesis that ``GLS_UNITS=sm_cmd make gls`` made of the present RTL. Only
+sm_seq and sm_cmd have fewer than 40,000 cells. sm_seq is the one unit routed
+whole, and sm_cmd has not yet been laid out as a whole. A block counts for
+every instance of it in its unit.
 
 .. list-table::
    :header-rows: 1
@@ -387,10 +392,8 @@ unit routed whole. A block counts for every instance of it in its unit.
        (33,417 cells with its queues) routed. The glue between them and the
        AXI port (about 2,700 cells) is not laid out
    * - sm_cmd
-     - 68,130
-     - ring engine sm_cmd_ring (2,152 cells) routed. sm_cmd_tables (61,031
-       cells) is not laid out, because its parameter tables are in flops and
-       are being moved into RAM macros
+     - 8,916
+     - ring engine sm_cmd_ring (2,707 cells) routed. SM_CMD_TABLES_STATE
    * - sm_ntt
      - 292,727
      - sm_ntt_butterfly (four instances), sm_modmul and the address logic
@@ -404,13 +407,12 @@ unit routed whole. A block counts for every instance of it in its unit.
        request and read-data registers and the port selection are not laid
        out
    * - sm_bconv
-     - 333,921
-     - sm_bconv_pe (five instances), sm_scale_red (two instances,
-       inside sm_scale), sm_bconv_feed,
-       sm_bconv_ctl and sm_bconv_tiles routed. The input stage sm_bconv_in (43,329 cells, its sm_modmul
-       included) is too large. The rest of sm_scale and
-       sm_bconv_wr are not laid out, and the largest part of that is the
-       111,000-cell output FIFO of sm_bconv_wr, which is in flops
+     - 227,128
+     - sm_bconv_pe (five instances), sm_scale_red (two instances, inside
+       sm_scale), sm_bconv_feed, sm_bconv_ctl and sm_bconv_tiles routed. The
+       input stage sm_bconv_in (43,329 cells, its sm_modmul included) is too
+       large. The rest of sm_scale and sm_bconv_wr (12,779 cells and 12
+       register-file macros) are not laid out
    * - sm_mac
      - 412,087
      - not laid out. The layout of the output buffer sm_mac_out (2,120
@@ -438,9 +440,13 @@ Routed blocks
 
 Every block in the table passes ``syn/pnr/check.py``, with no router DRC
 violation, no unrouted net and a total negative slack of 0 at both corners.
-The cells exclude fill and tap cells. The wall time and peak memory are those
-that ``syn/run_pnr.sh`` prints, from the whole run of ORFS, except where the
-notes below say otherwise.
+All of them were laid out from the present RTL and constraints, the single
+port hold figure included (below). The cells exclude fill and tap cells. The
+wall time and peak memory are those that ``syn/run_pnr.sh`` prints, from the
+whole run of ORFS. Up to three layouts and a synthesis or a test run shared
+the 8 cores and 24 GiB of the machine, and the detailed routing of sm_dma_rd
+was paused for 11 minutes and that of sm_dma_wr for 20 minutes to keep it
+within memory. Both pauses are counted in the wall times.
 
 .. list-table::
    :header-rows: 1
@@ -454,117 +460,114 @@ notes below say otherwise.
      - DRC, unrouted
      - Wall time, peak (cores)
    * - sm_seq
-     - 28,118 (4,029.4 um2, 41 %)
-     - +707.5, +930.5
-     - +78.8, +38.6
-     - 596, 501
+     - 28,245 (4,055.0 um2, 41 %)
+     - +647.1, +906.9
+     - +57.9, +34.7
+     - 631, 561
      - 0, 0
-     - 2 h 26 min, 9.2 GiB (3)
+     - 41 min 54 s, 9.1 GiB (3)
    * - sm_dma_wr
      - 29,185 (4,179.0 um2, 42 %)
      - +679.6, +1,059.6
-     - +65.2, +36.9
+     - +45.2, +29.4
      - 713, 394
      - 0, 0
-     - 2 h 29 min 45 s, 9.4 GiB (3)
+     - 1 h 4 min 46 s, 9.4 GiB (3)
    * - sm_dma_rd
      - 33,010 (4,817.2 um2, 42 %)
      - +622.2, +1,064.0
-     - +70.9, +40.1
+     - +50.9, +30.0
      - 455, 649
      - 0, 0
-     - 1 h 58 min 57 s, 10.6 GiB (3)
+     - 58 min 59 s, 10.5 GiB (3)
    * - sm_cmd_ring
-     - 2,849 (381.2 um2, 48 %)
-     - +707.2, +930.0
-     - +74.1, +28.5
-     - 443, 543
+     - 3,074 (414.1 um2, 48 %)
+     - +769.3, +960.2
+     - +29.5, +29.0
+     - 467, 575
      - 0, 0
-     - 57 min 33 s, 1.3 GiB (1)
+     - 5 min 54 s, 1.7 GiB (2)
    * - sm_modmul
      - 15,895 (2,014.4 um2, 40 %)
      - +313.6, +1,184.9
-     - +74.7, +39.7
+     - +54.7, +38.0
      - 132, 34
      - 0, 0
-     - 43 min 43 s, 4.7 GiB (2)
+     - 19 min 22 s, 4.7 GiB (2)
    * - sm_ntt_butterfly
      - 19,018 (2,429.9 um2, 41 %)
      - +151.8, +873.2
      - +63.5, +30.0
      - 195, 96
      - 0, 0
-     - 1 h 10 min 12 s, 6.0 GiB (2)
+     - 25 min 15 s, 6.0 GiB (2)
    * - sm_bconv_pe
      - 7,905 (1,024.8 um2, 41 %)
      - +1,128.7, +1,769.0
-     - +29.6, +30.5
+     - +9.6, +10.5
      - 142, 68
      - 0, 0
-     - 37 min 17 s, 2.8 GiB (2)
+     - 10 min 41 s, 2.8 GiB (2)
    * - sm_scale_red
      - 16,584 (2,165.0 um2, 41 %)
      - +176.7, +1,123.4
-     - +34.7, +30.1
+     - +14.7, +14.8
      - 265, 33
      - 0, 0
-     - 44 min 55 s, 4.9 GiB (2)
+     - 18 min 50 s, 5.0 GiB (2)
    * - sm_bconv_tiles
      - 4,259 (617.1 um2, 42 %)
      - +872.8, +1,000.3
-     - +70.1, +34.7
+     - +65.1, +34.7
      - 130, 96
      - 0, 0
-     - 18 min 34 s, 2.6 GiB (2)
+     - 10 min 0 s, 2.6 GiB (2)
    * - sm_bconv_ctl
-     - 2,873 (431.8 um2, 45 %)
-     - +1,367.8, +1,680.4
-     - +30.1, +31.8
+     - 2,809 (424.3 um2, 45 %)
+     - +1,343.0, +1,670.4
+     - +12.0, +15.7
      - 156, 332
      - 0, 0
-     - 11 min 55 s, 1.7 GiB (2)
+     - 6 min 21 s, 1.7 GiB (2)
    * - sm_bconv_feed
      - 622 (89.1 um2, 45 %)
      - +1,246.1, +1,628.5
-     - +67.7, +33.4
+     - +49.2, +33.4
      - 52, 29
      - 0, 0
-     - 4 min 34 s, 1.2 GiB (2)
+     - 2 min 32 s, 1.2 GiB (2)
    * - sm_ntt_addr
      - 214 (21.0 um2, 49 %)
      - +652.4, +905.7
-     - +146.6, +77.4
+     - +126.6, +57.4
      - 36, 9
      - 0, 0
-     - 3 min 14 s, 1.0 GiB (2)
+     - 1 min 50 s, 1.0 GiB (2)
    * - sm_spad_arb
      - 78 (10.2 um2, 54 %)
      - +794.0, +964.2
-     - +87.5, +54.1
+     - +67.5, +44.3
      - 9, 8
      - 0, 0
-     - 6 min 1 s, 0.9 GiB (2)
+     - 1 min 40 s, 0.9 GiB (2)
 
 sm_ntt_addr is combinational and has no clock port. Its ports are timed
 against a virtual clk of the same period, which ``check.py`` accepts only for
 a netlist without a ``clk`` input.
 
-No stage of these runs needed setup or hold repair. All shared the machine
-with other jobs, at a load average of 8 to 35, so the wall times are long.
+No stage of these runs needed setup or hold repair. The hold slack of
+sm_bconv_pe, sm_bconv_ctl and sm_scale_red is lowest (10 to 16 ps), on paths
+from an input port, whose hold margin is the 20 ps of ``port_hold``.
 
 sm_seq
 ~~~~~~
 
-``syn/run_pnr.sh -t sm_seq`` synthesized sm_seq to 28,668 cells with the ORFS
+``syn/run_pnr.sh -t sm_seq`` synthesized sm_seq to 28,784 cells with the ORFS
 speed script. Placement, clock tree synthesis and global routing needed no
 setup or hold repair. After global routing, with estimated parasitics, the
-worst setup slack over both corners was +678 ps and the worst hold slack
-+39 ps (ORFS report ``5_global_route.rpt``). The detailed router took five
-iterations to reach zero violations, with 6,416 left after the first and 654
-after the second.
-
-The run used three cores on a machine whose load average was between 9 and 20
-on its eight cores, so the stage times below are long.
+worst setup slack was +616 ps at WC and the worst hold slack +36 ps at BC
+(ORFS report ``5_global_route.rpt``). The detailed router took five
+iterations to reach zero violations.
 
 .. list-table::
    :header-rows: 1
@@ -574,25 +577,25 @@ on its eight cores, so the stage times below are long.
      - Wall time
      - Peak memory
    * - Synthesis
-     - 1 min 14 s
+     - 1 min 1 s
      - 0.5 GiB
    * - Floorplan
-     - 53 s
+     - 49 s
      - 0.4 GiB
    * - Placement
-     - 18 min 42 s
+     - 3 min 37 s
      - 0.8 GiB
    * - Clock tree
-     - 5 min 27 s
+     - 55 s
      - 0.7 GiB
-   * - Global routing (pin access 27 min 46 s)
-     - 37 min 50 s
+   * - Global routing
+     - 4 min 32 s
      - 1.0 GiB
    * - Detailed routing
-     - 1 h 17 min 33 s
-     - 9.2 GiB
+     - 28 min 37 s
+     - 9.1 GiB
    * - Fill and final report
-     - 3 min 8 s
+     - 2 min 0 s
      - 1.2 GiB
 
 Other blocks
@@ -604,45 +607,29 @@ violations left after each pass):
 ================= ========================================
 Block             Violations after each pass
 ================= ========================================
+sm_seq            6,245, 707, 378, 15, 0
 sm_dma_wr         6,350, 578, 256, 5, 0
 sm_dma_rd         7,835, 709, 301, 3, 0
+sm_cmd_ring       559, 52, 18, 0
 sm_modmul         1,478, 127, 41, 0
 sm_ntt_butterfly  2,126, 116, 73, 9, 6, 6, 0
 sm_bconv_pe       866, 57, 34, 0
 sm_scale_red      1,526, 124, 29, 0
 sm_bconv_feed     193, 12, 9, 0
-sm_bconv_ctl      447, 27, 18, 0
+sm_bconv_ctl      577, 18, 14, 0
 sm_bconv_tiles    1,152, 132, 71, 3, 3, 0
 sm_ntt_addr       60, 11, 0
 sm_spad_arb       2, 0
 ================= ========================================
 
 The worst setup path at WC of sm_dma_wr and of sm_dma_rd runs from the input
-``cancel`` into the transfer table, and that of sm_cmd_ring is the
-combinational path from ``d_wr_done`` to ``irq_halt``. The datapath blocks
-have their worst paths in a multiply. In sm_modmul it runs from ``in_b`` into
-the product register, and in sm_ntt_butterfly from the direction input ``gs``
-through the operand select into the same register. In sm_scale_red it runs
-from the constant ``in_d`` through the first fold product into
-``s1_mid_reg``, and in sm_bconv_pe from the constant register through the
-product into ``s2_prod_reg``. The control blocks keep more than 600 ps at WC.
-
-Four runs were held back or restarted to keep the machine within its memory,
-and their wall times are counted as follows.
-
-- sm_dma_rd: its first detailed routing was ended by the kernel at 10 GB
-  when the machine ran out of memory, and ORFS resumed from the global route.
-  The wall time is the sum of the stage times of the ORFS logs
-  (``stage_times.txt`` in the build folder), with the second routing only.
-- sm_ntt_butterfly: its detailed routing was stopped for 4 min 4 s while
-  sm_bconv_pe routed, and the wall time includes that pause.
-- sm_bconv_pe: we ended its first detailed routing at 2.4 GiB and ran it
-  again from the global route. The wall time is again the sum of the stage
-  times, with the second routing only.
-- sm_scale_red: its detailed routing was held for 17 min 38 s while
-  sm_ntt_butterfly routed, and then ended at 4.8 GiB to make room on the
-  machine. The wall time is the sum of the stage times of the ORFS logs, with
-  the last routing only.
+``cancel`` into the transfer table. The datapath blocks have their worst paths
+in a multiply. In sm_modmul it runs from ``in_b`` into the product register,
+and in sm_ntt_butterfly from the direction input ``gs`` through the operand
+select into the same register. In sm_scale_red it runs from the constant
+``in_d`` through the first fold product into ``s1_mid_reg``, and in
+sm_bconv_pe from the constant register through the product into
+``s2_prod_reg``. The control blocks keep more than 600 ps at WC.
 
 Port delays
 ~~~~~~~~~~~

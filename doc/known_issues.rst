@@ -123,8 +123,9 @@ Verification
   lines. The later commits fix all four, and the coverage report and the
   proof pass on them. An earlier two-core run, before the rotation tests,
   took 18.1 minutes for 35 mutant rows, so the whole run is expected at
-  about 80 minutes, which has still to be shown. CI has not been timed on
-  eight cores with its present content. A CI run also needs about 15 GB of
+  about 80 minutes, which has still to be shown. On eight cores, shared with
+  two layout runs, a clean clone of the present content passed ``.ci/run``
+  in 22.5 minutes of ``make ci``. A CI run also needs about 15 GB of
   disk, 8 GB of it for the build folders of the mutants.
 - Before placement the whole-block timing of ``make synth`` drives the
   reset net from the port of sm_top to its 318 unit inputs with a zero

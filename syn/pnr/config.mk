@@ -19,9 +19,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
 # Hold repair after clock tree synthesis and global routing aims 30 ps above
-# zero. The clock wires to the register-file macros of sm_cmd_tables gain
-# about 20 ps more than the global route estimates once they are routed, and
-# without the margin the fast corner missed hold on the macro address pins.
+# zero. The clock wires to the register-file macros of sm_cmd_tables are long,
+# and without the margin the routed block missed hold at BC by 18.7 ps on a
+# macro read address.
 export HOLD_SLACK_MARGIN ?= 30
 
 # per-corner slack, cell count and unrouted nets for syn/pnr/check.py
