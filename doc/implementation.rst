@@ -393,7 +393,9 @@ every instance of it in its unit.
        AXI port (about 2,700 cells) is not laid out
    * - sm_cmd
      - 8,916
-     - ring engine sm_cmd_ring (2,707 cells) routed. SM_CMD_TABLES_STATE
+     - ring engine sm_cmd_ring (2,707 cells) and tables sm_cmd_tables
+       (with its 16 macros) routed. The register slave and interrupt logic
+       of sm_cmd itself are not laid out
    * - sm_ntt
      - 292,727
      - sm_ntt_butterfly (four instances), sm_modmul and the address logic
@@ -487,6 +489,13 @@ within memory. Both pauses are counted in the wall times.
      - 467, 575
      - 0, 0
      - 5 min 54 s, 1.7 GiB (2)
+   * - sm_cmd_tables
+     - 6,958 (15,967.0 um2, 41 %), 16 macros
+     - +277.2, +691.1
+     - +64.5, +5.9
+     - 125, 577
+     - 0, 0
+     - 30 min 33 s, 9.3 GiB (2)
    * - sm_modmul
      - 15,895 (2,014.4 um2, 40 %)
      - +313.6, +1,184.9
@@ -555,9 +564,16 @@ sm_ntt_addr is combinational and has no clock port. Its ports are timed
 against a virtual clk of the same period, which ``check.py`` accepts only for
 a netlist without a ``clk`` input.
 
-No stage of these runs needed setup or hold repair. The hold slack of
-sm_bconv_pe, sm_bconv_ctl and sm_scale_red is lowest (10 to 16 ps), on paths
-from an input port, whose hold margin is the 20 ps of ``port_hold``.
+sm_cmd_tables is the one block laid out with the hold margin of 30 ps that
+``syn/pnr/config.mk`` now sets. Its first run, without the margin, inserted
+369 hold buffers and still missed hold at BC by 18.7 ps after detailed
+routing, from the input ``tbla_entry`` into the read address of a register
+file whose clock pin sits at the end of a long wire. With the margin the run
+inserted 933 hold buffers and passes. The other blocks were laid out before
+the margin was set, and none of them needed setup or hold repair. Their
+lowest hold slack, 10 to 16 ps in sm_bconv_pe, sm_bconv_ctl and
+sm_scale_red, is on paths from an input port, whose hold margin is the 20 ps
+of ``port_hold``.
 
 sm_seq
 ~~~~~~
@@ -611,6 +627,7 @@ sm_seq            6,245, 707, 378, 15, 0
 sm_dma_wr         6,350, 578, 256, 5, 0
 sm_dma_rd         7,835, 709, 301, 3, 0
 sm_cmd_ring       559, 52, 18, 0
+sm_cmd_tables     1,396, 199, 114, 5, 0
 sm_modmul         1,478, 127, 41, 0
 sm_ntt_butterfly  2,126, 116, 73, 9, 6, 6, 0
 sm_bconv_pe       866, 57, 34, 0

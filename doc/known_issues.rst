@@ -49,23 +49,30 @@ Missed targets
 - ``make pnr`` does not pass on the whole layout build. sm_seq is routed
   whole. Of the other units only blocks are routed, each on its own with no
   DRC violation, no unrouted net and positive setup and hold slack at WC and
-  BC: sm_dma_wr, sm_dma_rd, sm_cmd_ring, sm_ntt_butterfly, sm_modmul,
-  sm_ntt_addr, sm_spad_arb, sm_bconv_pe, sm_bconv_feed, sm_bconv_ctl,
-  sm_bconv_tiles and sm_scale_red (``doc/implementation.rst``). A block of
-  more than about 40,000 cells would need more memory in the detailed router
-  than our shared 24 GB machine can give one run. That leaves out
-  sm_ntt_twiddle (65,899 cells), sm_bconv_in (43,329), and in sm_mac the
+  BC: sm_dma_wr, sm_dma_rd, sm_cmd_ring, sm_cmd_tables, sm_ntt_butterfly,
+  sm_modmul, sm_ntt_addr, sm_spad_arb, sm_bconv_pe, sm_bconv_feed,
+  sm_bconv_ctl, sm_bconv_tiles and sm_scale_red (``doc/implementation.rst``).
+  A block of more than about 40,000 cells would need more memory in the
+  detailed router than our shared 24 GB machine can give one run. That leaves
+  out sm_ntt_twiddle (65,899 cells), sm_bconv_in (43,329), and in sm_mac the
   lanes, the accumulators and the reducer (48,304, 43,669 and 89,867), none
-  of which has a size parameter. sm_cmd_tables (61,031 cells, parameter
-  tables in flops) waits for its tables to move into RAM macros. sm_ntt_seed
-  and sm_mac_port would fit but were not run for lack of time. The layout of
-  sm_mac_out stopped in pin placement, because its 1,390 ports do not fit on
-  the edge of a die at 40 % utilization. The registers and port selection of
-  the scratchpad banks, the output FIFO of sm_bconv_wr, the datapath and
-  control around the routed blocks and the glue of sm_dma and sm_top are in
-  no module that was laid out. ``make pnr`` lays out sm_seq and the routed blocks
-  one after the other and then fails, naming what is not laid out
-  (``PNR_MISSING`` in the Makefile).
+  of which has a size parameter. sm_cmd, at 8,916 cells since its tables
+  moved into register files, would fit whole but has not been run.
+  sm_ntt_seed and sm_mac_port would fit but were not run for lack of time. The
+  layout of sm_mac_out stopped in pin placement, because its 1,390 ports do
+  not fit on the edge of a die at 40 % utilization. The registers and port
+  selection of the scratchpad banks, the rest of sm_bconv_wr and sm_scale,
+  the datapath and control around the routed blocks, the register slave of
+  sm_cmd and the glue of sm_dma and sm_top are in no module that was laid
+  out. ``make pnr`` lays out sm_seq and the routed blocks one after the other
+  and then fails, naming what is not laid out (``PNR_MISSING`` in the
+  Makefile).
+- The layout configuration now repairs hold with a 30 ps margin
+  (``HOLD_SLACK_MARGIN``), which sm_cmd_tables needed. The other twelve routed
+  blocks and sm_seq were laid out before it was set, without any hold repair,
+  and have not been laid out again with it. Their figures are those of the
+  configuration without the margin, so ``make pnr`` will not reproduce them
+  exactly. The margin only adds hold buffers.
 - ``make gls`` has not passed on the netlist of the whole layout build
   (1,509,653 cells), because neither simulator holds it on this machine
   (24 GB, shared). Icarus was stopped at 14.6 GB while it compiled that
