@@ -252,6 +252,29 @@ def bench():
     return get
 
 
+# tb_top on sm_rot_top
+ROT_FILE_LISTS = ["rtl/sm_rot_top.f", "rtl/sm_chk.f", "dv/tb/tb_rot.f"]
+ROT_PATTERNS = ("rtl/**/*.v", "rtl/**/*.vh", "rtl/**/*.sv", "dv/tb/*.sv", "dv/tb/*.svh",
+                "dv/tb/*.f")
+
+
+@pytest.fixture(scope="session")
+def rot_bench():
+    """Returns a function that builds tb_top on sm_rot_top for a named parameter build."""
+
+    def get(build):
+        key = f"rot_{build}"
+        if key not in _binaries:
+            missing = [name for name in ROT_FILE_LISTS if not (ROOT / name).exists()]
+            if missing:
+                pytest.fail(f"cannot build tb_rot_{build}: no {', '.join(missing)}")
+            _binaries[key] = verilate(BUILD / f"tb_rot_{build}", "tb_top", ROT_FILE_LISTS,
+                                      BUILDS[build], ROT_PATTERNS)
+        return _binaries[key]
+
+    return get
+
+
 @pytest.fixture(scope="session")
 def selftest_bench():
     """Returns a function that builds the BFM self-test for one data width."""

@@ -16,10 +16,9 @@ import time
 import traceback
 from concurrent.futures import ThreadPoolExecutor
 
-from conftest import BUILD, BUILDS, ROOT, run_logged, verilate
+from conftest import BUILD, BUILDS, ROOT, ROT_FILE_LISTS, ROT_PATTERNS, run_logged, verilate
 from benches import make_case
 from run_e2e import DECRYPT_SUMMARY, FAIL_MARKS, SEEDS, TARGET, parse_seeds
-from test_rot import FILE_LISTS, PATTERNS
 
 CASE = "rot_e2e_seed01"
 SIM_TIMEOUT = int(os.environ.get("E2E_TIMEOUT", 4 * 3600))
@@ -80,10 +79,10 @@ def main():
     (BUILD / "rot_e2e").mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("JOBS", 2))
 
-    # the same model as test_rot.py's default build, so the two share one compile
+    # the same model as rot_bench's default build, so the two share one compile
     try:
-        binary = verilate(BUILD / "tb_rot_default", "tb_top", FILE_LISTS, BUILDS["default"],
-                          PATTERNS)
+        binary = verilate(BUILD / "tb_rot_default", "tb_top", ROT_FILE_LISTS, BUILDS["default"],
+                          ROT_PATTERNS)
     except BaseException as error:
         # verilate reports a failed build through pytest.fail, which is no Exception
         if isinstance(error, KeyboardInterrupt):

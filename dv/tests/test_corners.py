@@ -6,7 +6,6 @@ import sys
 import pytest
 
 from conftest import BUILD, ROOT, case_config, case_spec
-from test_rot import rot_bench  # noqa: F401
 from test_top import decrypt, seed_args, simulate
 
 sys.path.insert(0, str(ROOT / "dv" / "model"))

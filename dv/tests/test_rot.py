@@ -5,15 +5,13 @@ import sys
 
 import pytest
 
-from conftest import BUILD, BUILDS, ROOT, case_spec, run_logged, verilate
+from conftest import BUILD, BUILDS, ROOT, case_spec, run_logged
 from test_top import check_output, decrypt, seed_args, simulate
 
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 from smmodel.galois import galois_valid, step_word  # noqa: E402
 from smmodel.layout import ROTATION_OPCODES  # noqa: E402
 
-FILE_LISTS = ["rtl/sm_rot_top.f", "rtl/sm_chk.f", "dv/tb/tb_rot.f"]
-PATTERNS = ("rtl/**/*.v", "rtl/**/*.vh", "rtl/**/*.sv", "dv/tb/*.sv", "dv/tb/*.svh", "dv/tb/*.f")
 ROT_BUILDS = ["default", "narrow", "small", "mid"]
 
 # Runs that only the long regression needs. The marker belongs in conftest.py,
@@ -22,25 +20,6 @@ ROT_BUILDS = ["default", "narrow", "small", "mid"]
 REGRESS = pytest.mark.regress
 
 KEY_LINE = re.compile(r"error on read burst (\d+) of the key window .*, (\d+) in the clean copy")
-
-
-_binaries = {}
-
-
-@pytest.fixture(scope="session")
-def rot_bench():
-    """Returns a function that builds tb_top on sm_rot_top for a named parameter build."""
-
-    def get(build):
-        if build not in _binaries:
-            missing = [name for name in FILE_LISTS if not (ROOT / name).exists()]
-            if missing:
-                pytest.fail(f"cannot build tb_rot_{build}: no {', '.join(missing)}")
-            _binaries[build] = verilate(BUILD / f"tb_rot_{build}", "tb_top", FILE_LISTS,
-                                        BUILDS[build], PATTERNS)
-        return _binaries[build]
-
-    return get
 
 
 def command_word(entry):
