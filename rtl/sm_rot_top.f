@@ -19,6 +19,7 @@ rtl/spad/sm_spad_arb.v
 rtl/spad/sm_spad.v
 -f rtl/ntt/sm_ntt.f
 rtl/mac/sm_mac_port.v
+rtl/mac/sm_mac_lane.v
 rtl/mac/sm_mac_lanes.v
 rtl/mac/sm_mac_acc.v
 rtl/mac/sm_mac_red.v

@@ -15,29 +15,21 @@ module sm_mac_lanes (
   localparam COEF_W = 32;
   localparam SUM_W = 64;
 
-  integer k;
+  genvar k;
 
-  reg [COEFS*COEF_W-1:0] a_reg;
-  reg [COEFS*COEF_W-1:0] b_reg;
-  reg [COEFS*SUM_W-1:0] product_reg;
-  reg [COEFS*SUM_W-1:0] product_next;
-
-  always @(*) begin
-    for (k = 0; k < COEFS; k = k + 1) begin
-      product_next[k*SUM_W+:SUM_W] = a_reg[k*COEF_W+:COEF_W] * b_reg[k*COEF_W+:COEF_W];
+  // Each lane is a module of its own, so that the layout can place it as one
+  // block and reuse it for all eight.
+  generate
+    for (k = 0; k < COEFS; k = k + 1) begin : g_lane
+      sm_mac_lane u_lane (
+          .clk          (clk),
+          .load_operands(load_operands),
+          .a            (a[k*COEF_W+:COEF_W]),
+          .b            (b[k*COEF_W+:COEF_W]),
+          .load_product (load_product),
+          .product      (product[k*SUM_W+:SUM_W])
+      );
     end
-  end
-
-  always @(posedge clk) begin
-    if (load_operands) begin
-      a_reg <= a;
-      b_reg <= b;
-    end
-    if (load_product) begin
-      product_reg <= product_next;
-    end
-  end
-
-  assign product = product_reg;
+  endgenerate
 
 endmodule

@@ -18,7 +18,7 @@ sched: abc pdr
 [script]
 fold: read_slang -I . --top sm_mac_fold_prop sm_modred.v sm_mac_red.v sm_mac_acc.v sm_mac_fold_prop.sv
 fold: prep -top sm_mac_fold_prop
-sched: read_slang -I . --top sm_mac_sched_prop sm_modred.v sm_mac_red.v sm_mac_acc.v sm_mac_lanes.v sm_mac_out.v sm_mac_core.v sm_mac_sched_prop.sv
+sched: read_slang -I . --top sm_mac_sched_prop sm_modred.v sm_mac_red.v sm_mac_acc.v sm_mac_lane.v sm_mac_lanes.v sm_mac_out.v sm_mac_core.v sm_mac_sched_prop.sv
 sched: prep -top sm_mac_sched_prop
 sched: flatten
 sched: opt_clean
@@ -32,6 +32,7 @@ sched: setundef -anyseq
 ../../../rtl/common/sm_modred.v
 ../../../rtl/mac/sm_mac_red.v
 ../../../rtl/mac/sm_mac_acc.v
+../../../rtl/mac/sm_mac_lane.v
 ../../../rtl/mac/sm_mac_lanes.v
 ../../../rtl/mac/sm_mac_out.v
 ../../../rtl/mac/sm_mac_core.v

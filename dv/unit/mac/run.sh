@@ -17,6 +17,7 @@ cd "$root"
 common_sources=(rtl/common/*.v)
 unit_sources=(
   rtl/mac/sm_mac_port.v
+  rtl/mac/sm_mac_lane.v
   rtl/mac/sm_mac_lanes.v
   rtl/mac/sm_mac_acc.v
   rtl/mac/sm_mac_red.v
