@@ -16,6 +16,7 @@ rtl/dma/sm_dma_rd.v
 rtl/dma/sm_dma_wr.v
 rtl/dma/sm_dma.v
 rtl/spad/sm_spad_arb.v
+rtl/spad/sm_spad_group.v
 rtl/spad/sm_spad.v
 -f rtl/ntt/sm_ntt.f
 rtl/mac/sm_mac_port.v

@@ -23,7 +23,6 @@ module sm_spad_chk #(
     input [             BUTTERFLIES/4-1:0] ntt_wr_en,
     input [             BUTTERFLIES/4-1:0] ntt_wr_alt,
     input [BUTTERFLIES/4*(LOGN_MAX-3)-1:0] ntt_wr_word,
-    input [                32*CLIENTS-1:0] bank_req,
     input [                32*CLIENTS-1:0] bank_grant
 );
 
@@ -43,6 +42,18 @@ module sm_spad_chk #(
   function automatic in_owned(input [2:0] group);
     in_owned = ntt_own && (group == ntt_slot[3:1] || group == 3'(NTT_GROUP));
   endfunction
+
+  // requests per bank, decoded here from the ports
+  logic [BANKS*CLIENTS-1:0] bank_req;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        bank_req[b*CLIENTS+i] = c_req_valid[i] && !in_owned(c_req_slot[i*SLOT_W+1+:3]) &&
+            {c_req_slot[i*SLOT_W+1+:3], spad_bank(c_req_word[i*WIDX_W+:WIDX_W])} == b;
+      end
+    end
+  end
 
   // accesses per bank in this cycle, clients and NTT lanes together
   logic [4:0] bank_hits[BANKS];
@@ -160,6 +171,5 @@ bind sm_spad sm_spad_chk #(
     .ntt_wr_en  (ntt_wr_en),
     .ntt_wr_alt (ntt_wr_alt),
     .ntt_wr_word(ntt_wr_word),
-    .bank_req   (bank_req),
     .bank_grant (bank_grant)
 );

@@ -20,11 +20,11 @@ cover: smtbmc yices
 [script]
 # At LOGN_MAX = 5 the row function selects word[1:2], which slang rejects
 # unless told otherwise. The proof does not use the row.
-b4_n5: read_slang -I . -Wno-range-select-reversed --top sm_ntt_banks_prop -G BUTTERFLIES=4 -G LOGN_MAX=5 -G LOGN_LOW=5 -G HELPERS=0 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
-b4_n5_cover: read_slang -I . -Wno-range-select-reversed --top sm_ntt_banks_prop -G BUTTERFLIES=4 -G LOGN_MAX=5 -G LOGN_LOW=5 -G HELPERS=0 -G COVERS=1 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
-b4_n8: read_slang -I . --top sm_ntt_banks_prop -G BUTTERFLIES=4 -G LOGN_MAX=8 -G LOGN_LOW=5 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
-b8_n7: read_slang -I . --top sm_ntt_banks_prop -G BUTTERFLIES=8 -G LOGN_MAX=7 -G LOGN_LOW=5 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
-b16_n8: read_slang -I . --top sm_ntt_banks_prop -G BUTTERFLIES=16 -G LOGN_MAX=8 -G LOGN_LOW=5 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
+b4_n5: read_slang -I . -Wno-range-select-reversed --top sm_ntt_banks_prop -G BUTTERFLIES=4 -G LOGN_MAX=5 -G LOGN_LOW=5 -G HELPERS=0 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad_group.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
+b4_n5_cover: read_slang -I . -Wno-range-select-reversed --top sm_ntt_banks_prop -G BUTTERFLIES=4 -G LOGN_MAX=5 -G LOGN_LOW=5 -G HELPERS=0 -G COVERS=1 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad_group.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
+b4_n8: read_slang -I . --top sm_ntt_banks_prop -G BUTTERFLIES=4 -G LOGN_MAX=8 -G LOGN_LOW=5 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad_group.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
+b8_n7: read_slang -I . --top sm_ntt_banks_prop -G BUTTERFLIES=8 -G LOGN_MAX=7 -G LOGN_LOW=5 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad_group.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
+b16_n8: read_slang -I . --top sm_ntt_banks_prop -G BUTTERFLIES=16 -G LOGN_MAX=8 -G LOGN_LOW=5 sm_modmul.v sm_modred.v sm_ram_sp.v sm_spad_arb.v sm_spad_group.v sm_spad.v sm_ntt_geom.v sm_ntt_addr.v sm_ntt_butterfly.v sm_ntt_twiddle.v sm_ntt_datapath.v sm_ntt_seed_decode.v sm_ntt_seed_file.v sm_ntt_seed.v sm_ntt.v sm_ntt_banks_prop.sv
 prep -top sm_ntt_banks_prop
 setundef -undriven -anyseq
 pdr: flatten
@@ -39,6 +39,7 @@ pdr: setundef -anyseq
 ../../../rtl/common/sm_modred.v
 ../../../rtl/common/sm_ram_sp.v
 ../../../rtl/spad/sm_spad_arb.v
+../../../rtl/spad/sm_spad_group.v
 ../../../rtl/spad/sm_spad.v
 ../../../rtl/ntt/sm_ntt_geom.v
 ../../../rtl/ntt/sm_ntt_addr.v

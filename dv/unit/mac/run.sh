@@ -33,6 +33,7 @@ unit_sources=(
 )
 spad_sources=(
   rtl/spad/sm_spad_arb.v
+  rtl/spad/sm_spad_group.v
   rtl/spad/sm_spad.v
   rtl/spad/sm_spad_chk.sv
 )

@@ -14,6 +14,7 @@ cd "$root"
 sources=(
   rtl/common/*.v
   rtl/spad/sm_spad_arb.v
+  rtl/spad/sm_spad_group.v
   rtl/spad/sm_spad.v
   rtl/spad/sm_spad_chk.sv
   dv/unit/spad/tb_spad.sv
