@@ -179,22 +179,16 @@ SYNTH_JOBS ?= 4
 synth:
 	syn/run_synth.sh -u -a -j $(SYNTH_JOBS) -n full -p 10
 
-# The reduced build is laid out block by block from the same configuration
-# and SDC (README): sm_seq whole, and the blocks inside the other units that
-# the router fits in this machine's memory. sm_modmul has instances with other
-# parameters, so one named instance is laid out. The target then still fails,
-# naming what is not laid out, so that it never reports a pass on a partial
-# layout. Every block runs, and any failure fails the target.
-PNR_BLOCKS ?= sm_seq sm_cmd_ring sm_cmd_tables sm_dma_wr sm_dma_rd sm_ntt_butterfly sm_ntt_addr \
-  sm_spad_arb sm_bconv_pe sm_bconv_feed sm_bconv_ctl sm_bconv_tiles sm_scale_red
-PNR_MODMUL ?= sm_top.u_ntt.u_datapath.g_unit[0].u_butterfly.u_mul
-PNR_MISSING ?= sm_mac, the rest of sm_ntt, sm_spad and sm_bconv, and the glue of sm_dma, sm_cmd and sm_top
+# The layout build is laid out unit by unit from one configuration and SDC
+# (README). sm_seq and sm_cmd are laid out whole. Every other unit is laid out
+# with its large blocks placed as macros, each block laid out on its own first
+# (syn/pnr/layouts.txt). Layouts run side by side within PNR_MEMORY GiB, and
+# the target fails if any layout fails or is not run.
+PNR_JOBS ?= 3
+PNR_MEMORY ?= 20
 
 pnr:
-	@failed=; for block in $(PNR_BLOCKS); do syn/run_pnr.sh -t $$block || failed="$$failed $$block"; done; \
-	  syn/run_pnr.sh -t sm_modmul -i '$(PNR_MODMUL)' || failed="$$failed sm_modmul"; \
-	  [ -z "$$failed" ] || { echo "layout failed:$$failed"; exit 1; }; \
-	  [ -z "$(strip $(PNR_MISSING))" ] || { echo "not laid out: $(PNR_MISSING)"; exit 1; }
+	$(PYTHON) syn/pnr/run_all.py -j $(PNR_JOBS) -m $(PNR_MEMORY)
 
 gls:
 	dv/gls/run.sh

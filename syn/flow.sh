@@ -50,6 +50,16 @@ prepare_sources() {
     esac
   done
 
+  # A resumed run synthesizes its snapshot as it was taken, so a file that a
+  # list gained since then is left out rather than copied in, which would
+  # make the flow start again from synthesis.
+  if [ "${1:-}" = keep ]; then
+    mapfile -t files < <(for path in "${files[@]}"; do
+      case $path in "$snapshot"/*) [ -f "$path" ] || continue ;; esac
+      echo "$path"
+    done)
+  fi
+
   # a file named twice would define its module twice
   mapfile -t files < <(printf '%s\n' "${files[@]}" | awk '!seen[$0]++')
   mapfile -t incdirs < <(printf '%s\n' "${incdirs[@]}" "$snapshot/rtl" | awk '!seen[$0]++')

@@ -7,6 +7,11 @@
 #   syn/run_pnr.sh -t sm_dma_wr      a block inside a unit
 #   syn/run_pnr.sh -t sm_ntt route   stop after detailed routing
 #   syn/run_pnr.sh -t sm_modmul -i sm_top.u_ntt.u_datapath.g_unit[0].u_butterfly.u_mul
+#   syn/run_pnr.sh -m -t sm_dma_wr   a block to be placed as a macro
+#   syn/run_pnr.sh -t sm_dma -b 'sm_dma_wr sm_dma_rd'
+#                                    a unit with laid-out blocks as macros
+#   syn/run_pnr.sh -n sm_modmul_t32 -t sm_modmul -i ...
+#                                    another build folder for the same module
 #
 # A unit or block is laid out with the parameters of its instance in the
 # reduced sm_top, and every instance of it must have the same ones unless -i
@@ -17,16 +22,22 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 top=sm_top
 instance=
-while getopts "t:i:" opt; do
+stem=
+macro=0
+blocks=
+while getopts "t:i:n:mb:" opt; do
   case $opt in
     t) top=$OPTARG ;;
     i) instance=$OPTARG ;;
-    *) sed -n '2,14p' "$0"; exit 2 ;;
+    n) stem=$OPTARG ;;
+    m) macro=1 ;;
+    b) blocks=$OPTARG ;;
+    *) sed -n '2,21p' "$0"; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
 target=${1:-finish}
-name=${top}_pnr
+name=${stem:-$top}_pnr
 build="$root/build/syn/pnr/$name"
 lists=(rtl/sm_top.f)
 mkdir -p "$build"
@@ -39,6 +50,28 @@ else
 fi
 export SM_TOP=$top
 export SM_NICKNAME=$name
+
+# A macro block routes up to M6 and leaves its M6 straps as power pins. A
+# layout with blocks takes each one's abstract and timing models and powers
+# it from M7 (syn/pnr/pdn_parent.tcl). Only a block that passed is taken.
+export SM_MACRO=$macro
+export SM_HARD_CELLS= SM_HARD_LEFS= SM_HARD_WC_LIBS= SM_HARD_BC_LIBS= SM_HARD_GDS=
+for block in $blocks; do
+  block_build="$root/build/syn/pnr/${block}_pnr"
+  block_results="$block_build/results/asap7/${block}_pnr/base"
+  cell=$(cat "$block_build/module.txt" 2> /dev/null || true)
+  if [ -z "$cell" ] || [ "$(tail -1 "$block_build/check.txt" 2> /dev/null)" != PASS ] ||
+    [ ! -f "$block_results/$cell.lef" ]; then
+    echo "layout of $top needs block $block, which has not passed as a macro"
+    exit 1
+  fi
+  SM_HARD_CELLS+=" $cell"
+  SM_HARD_LEFS+=" $block_results/$cell.lef"
+  SM_HARD_WC_LIBS+=" $block_results/${cell}_WC.lib"
+  SM_HARD_BC_LIBS+=" $block_results/${cell}_BC.lib"
+  SM_HARD_GDS+=" $block_results/6_final.gds"
+done
+export SM_BLACKBOXES=$SM_HARD_CELLS
 
 # parameters of the block where the reduced sm_top instances it
 export SM_TOP_PARAMS=
@@ -55,6 +88,13 @@ if [ -f "$build/params.txt" ] && [ "$(cat "$build/params.txt")" != "$SM_TOP_PARA
   exit 1
 fi
 echo "$SM_TOP_PARAMS" > "$build/params.txt"
+setting="macro $macro blocks ${blocks:-none}"
+if [ -f "$build/setting.txt" ] && [ "$(cat "$build/setting.txt")" != "$setting" ]; then
+  echo "$build was laid out with $(cat "$build/setting.txt"); remove it to start again"
+  exit 1
+fi
+echo "$setting" > "$build/setting.txt"
+rm -f "$build/module.txt"
 
 orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk"
   WORK_HOME="$build" FLOW_VARIANT=base)
@@ -70,4 +110,10 @@ echo "$target reached: $(wall_time "$build/$target.time") wall, $(peak_memory "$
 grep -H "Elapsed time" "$logs"/*.log > "$build/stage_times.txt" 2> /dev/null || true
 if [ "$target" = finish ]; then
   python3 "$root/syn/pnr/check.py" "$logs" "$reports" "$results" | tee "$build/check.txt"
+  if [ "$(tail -1 "$build/check.txt")" = PASS ]; then
+    "${orfs[@]}" generate_abstract > "$build/abstract.log" 2>&1 ||
+      { tail -20 "$build/abstract.log"; echo "no abstract of $top"; exit 1; }
+    echo "$top" > "$build/module.txt"
+    echo "abstract of $top written"
+  fi
 fi

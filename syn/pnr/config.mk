@@ -26,3 +26,30 @@ export HOLD_SLACK_MARGIN ?= 30
 
 # per-corner slack, cell count and unrouted nets for syn/pnr/check.py
 export POST_FINAL_REPORT_TCL = $(SM_ROOT)/syn/pnr/signoff.tcl
+
+# A block laid out to be placed as a macro in its unit keeps M7 free for the
+# unit's power straps (run_pnr.sh -m). A unit has those straps.
+ifeq ($(SM_MACRO),1)
+export MAX_ROUTING_LAYER = M6
+else
+export PDN_TCL = $(SM_ROOT)/syn/pnr/pdn_parent.tcl
+endif
+
+# Laid-out blocks placed as macros (run_pnr.sh -b). Synthesis sees them as
+# black boxes, and the layout reads their abstracts and their models at each
+# corner.
+ifneq ($(strip $(SM_HARD_CELLS)),)
+export SYNTH_CANONICALIZE_TCL = $(SM_ROOT)/syn/pnr/strip_params.tcl
+export ADDITIONAL_LEFS += $(SM_HARD_LEFS)
+export WC_LIB_FILES += $(SM_HARD_WC_LIBS)
+export BC_LIB_FILES += $(SM_HARD_BC_LIBS)
+export ADDITIONAL_GDS += $(SM_HARD_GDS)
+# A block has pins on every side, so the macro placer keeps 10 um around each
+# macro (and from the die edge) for the wires into them. With 2 um the first
+# trial left the global router with overflow in front of a block on the edge.
+export MACRO_PLACE_HALO = 10 10
+# sm_top places the units themselves, whose power pins are on M7
+ifeq ($(SM_TOP),sm_top)
+export PDN_TCL = $(SM_ROOT)/syn/pnr/pdn_top.tcl
+endif
+endif
