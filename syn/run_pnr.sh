@@ -12,6 +12,8 @@
 #                                    a unit with laid-out blocks as macros
 #   syn/run_pnr.sh -n sm_modmul_t32 -t sm_modmul -i ...
 #                                    another build folder for the same module
+#   syn/run_pnr.sh -t sm_cmd -s 'MACRO_PLACE_HALO=4 4'
+#                                    a floorplan setting of this layout
 #
 # A unit or block is laid out with the parameters of its instance in the
 # reduced sm_top, and every instance of it must have the same ones unless -i
@@ -25,14 +27,16 @@ instance=
 stem=
 macro=0
 blocks=
-while getopts "t:i:n:mb:" opt; do
+settings=()
+while getopts "t:i:n:mb:s:" opt; do
   case $opt in
     t) top=$OPTARG ;;
     i) instance=$OPTARG ;;
     n) stem=$OPTARG ;;
     m) macro=1 ;;
     b) blocks=$OPTARG ;;
-    *) sed -n '2,21p' "$0"; exit 2 ;;
+    s) settings+=("$OPTARG") ;;
+    *) sed -n '2,23p' "$0"; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -41,6 +45,10 @@ name=${stem:-$top}_pnr
 build="$root/build/syn/pnr/$name"
 lists=(rtl/sm_top.f)
 mkdir -p "$build"
+
+# one run at a time in a build folder, a second one waits for the first
+exec 9> "$build/lock"
+flock 9
 
 source "$root/syn/flow.sh"
 if [ -f "$build/results/asap7/$name/base/1_2_yosys.v" ]; then
@@ -56,15 +64,25 @@ export SM_NICKNAME=$name
 # it from M7 (syn/pnr/pdn_parent.tcl). Only a block that passed is taken.
 export SM_MACRO=$macro
 export SM_HARD_CELLS= SM_HARD_LEFS= SM_HARD_WC_LIBS= SM_HARD_BC_LIBS= SM_HARD_GDS=
+export SM_HARD_PARAM_FILES= SM_HARD_RESULTS=
+# the blocks of a unit are macro layouts, and those of sm_top are units
+block_setting="macro 1"
+[ "$top" = sm_top ] && block_setting="macro 0"
 for block in $blocks; do
   block_build="$root/build/syn/pnr/${block}_pnr"
   block_results="$block_build/results/asap7/${block}_pnr/base"
   cell=$(cat "$block_build/module.txt" 2> /dev/null || true)
   if [ -z "$cell" ] || [ "$(tail -1 "$block_build/check.txt" 2> /dev/null)" != PASS ] ||
     [ ! -f "$block_results/$cell.lef" ]; then
-    echo "layout of $top needs block $block, which has not passed as a macro"
+    echo "layout of $top needs block $block, which has not passed"
     exit 1
   fi
+  if [ "$(cut -d' ' -f1,2 "$block_build/setting.txt")" != "$block_setting" ]; then
+    echo "block $block of $top was laid out with $(cat "$block_build/setting.txt")"
+    exit 1
+  fi
+  SM_HARD_PARAM_FILES+=" $block_build/params.txt"
+  SM_HARD_RESULTS+=" $block_results"
   SM_HARD_CELLS+=" $cell"
   SM_HARD_LEFS+=" $block_results/$cell.lef"
   SM_HARD_WC_LIBS+=" $block_results/${cell}_WC.lib"
@@ -88,7 +106,7 @@ if [ -f "$build/params.txt" ] && [ "$(cat "$build/params.txt")" != "$SM_TOP_PARA
   exit 1
 fi
 echo "$SM_TOP_PARAMS" > "$build/params.txt"
-setting="macro $macro blocks ${blocks:-none}"
+setting="macro $macro blocks ${blocks:-none}${settings[*]:+ settings ${settings[*]}}"
 if [ -f "$build/setting.txt" ] && [ "$(cat "$build/setting.txt")" != "$setting" ]; then
   echo "$build was laid out with $(cat "$build/setting.txt"); remove it to start again"
   exit 1
@@ -97,7 +115,7 @@ echo "$setting" > "$build/setting.txt"
 rm -f "$build/module.txt"
 
 orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk"
-  WORK_HOME="$build" FLOW_VARIANT=base)
+  WORK_HOME="$build" FLOW_VARIANT=base "${settings[@]}")
 
 echo "layout of $top to $target in $build"
 /usr/bin/time -v -o "$build/$target.time" "${orfs[@]}" "$target" > "$build/$target.log" 2>&1 ||
@@ -109,7 +127,22 @@ results="$build/results/asap7/$name/base"
 echo "$target reached: $(wall_time "$build/$target.time") wall, $(peak_memory "$build/$target.time") peak"
 grep -H "Elapsed time" "$logs"/*.log > "$build/stage_times.txt" 2> /dev/null || true
 if [ "$target" = finish ]; then
-  python3 "$root/syn/pnr/check.py" "$logs" "$reports" "$results" | tee "$build/check.txt"
+  context=()
+  if [ -n "$blocks" ]; then
+    # timing with the blocks' own netlists and parasitics, from the standard
+    # cell and RAM libraries of each corner alone
+    library_list() {
+      "${orfs[@]}" -s "print-$1" SM_HARD_CELLS= SM_HARD_WC_LIBS= SM_HARD_BC_LIBS= |
+        sed -n "s/^$1: //p"
+    }
+    SM_STA_WC_LIBS=$(library_list WC_LIB_FILES) SM_STA_BC_LIBS=$(library_list BC_LIB_FILES) \
+      SM_STA_RESULTS=$results SM_STA_TOP=$top SM_STA_REPORT=$reports/6_context.rpt \
+      sta -no_splash -exit "$root/syn/pnr/sta_blocks.tcl" > "$build/context.log" 2>&1 ||
+      { tail -20 "$build/context.log"; echo "timing of $top with its blocks stopped"; exit 1; }
+    context=(--context "$reports/6_context.rpt")
+  fi
+  python3 "$root/syn/pnr/check.py" "${context[@]}" "$logs" "$reports" "$results" |
+    tee "$build/check.txt"
   if [ "$(tail -1 "$build/check.txt")" = PASS ]; then
     "${orfs[@]}" generate_abstract > "$build/abstract.log" 2>&1 ||
       { tail -20 "$build/abstract.log"; echo "no abstract of $top"; exit 1; }

@@ -145,16 +145,42 @@ def check_port_delays(ports, figures, sdc_name):
     return failures
 
 
+def parse_context(path):
+    """Slack per corner of the timing run with the blocks in place."""
+    corners = {}
+    for line in read(path).splitlines():
+        words = line.split()
+        if len(words) != 10 or words[0] != "corner" or \
+                words[2::2] != ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
+            raise ReportError(f"{path.name}: cannot parse '{line}'")
+        try:
+            corners[words[1]] = [float(value) for value in words[3::2]]
+        except ValueError:
+            raise ReportError(f"{path.name}: cannot parse '{line}'") from None
+    for corner in CORNERS:
+        if corner not in corners:
+            raise ReportError(f"{path.name}: no line for corner {corner}")
+        if any(abs(value) >= NO_PATH_SLACK for value in corners[corner]):
+            raise ReportError(f"{path.name}: no timed path at corner {corner}")
+    return corners
+
+
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: check.py LOG_DIR REPORT_DIR RESULT_DIR")
-    logs, reports, results = (Path(arg) for arg in sys.argv[1:])
+    args = sys.argv[1:]
+    context_path = None
+    if args[:1] == ["--context"] and len(args) > 1:
+        context_path = Path(args[1])
+        args = args[2:]
+    if len(args) != 3:
+        sys.exit("usage: check.py [--context REPORT] LOG_DIR REPORT_DIR RESULT_DIR")
+    logs, reports, results = (Path(arg) for arg in args)
     try:
         worst = finish_worst_slack(reports / "6_finish.rpt")
         figures, corners = parse_signoff(reports / "6_signoff.rpt")
         violations = route_violations(logs / "5_2_route.log", reports / "5_route_drc.rpt")
         ports = port_delays(results / "6_final.sdc")
         period = clock_period(results / "6_final.sdc", results / "6_final.v")
+        context = parse_context(context_path) if context_path else None
     except ReportError as error:
         print(f"FAIL {error}")
         return 1
@@ -172,6 +198,12 @@ def main():
         setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
         print(f"{corner:6} {setup_ws:9.1f} {setup_tns:11.1f} {hold_ws:9.1f} {hold_tns:11.1f}")
 
+    if context:
+        print("with the blocks' netlists and parasitics in place of their models")
+        for corner in CORNERS:
+            setup_ws, setup_tns, hold_ws, hold_tns = context[corner]
+            print(f"{corner:6} {setup_ws:9.1f} {setup_tns:11.1f} {hold_ws:9.1f} {hold_tns:11.1f}")
+
     failures = check_port_delays(ports, figures, "6_final.sdc")
     if period > CLOCK_PERIOD_MAX:
         failures.append(f"clock period {period:.1f} ps, at most {CLOCK_PERIOD_MAX:.0f} ps allowed")
@@ -186,6 +218,13 @@ def main():
             failures.append(f"negative setup slack at {corner}")
         if hold_ws < 0:
             failures.append(f"negative hold slack at {corner}")
+
+    for corner in CORNERS if context else ():
+        setup_ws, _, hold_ws, _ = context[corner]
+        if setup_ws < 0:
+            failures.append(f"negative setup slack at {corner} with the blocks in place")
+        if hold_ws < 0:
+            failures.append(f"negative hold slack at {corner} with the blocks in place")
 
     # The per-corner figures come from our own script, so they must agree with
     # the worst slack that ORFS reports over all corners.

@@ -18,6 +18,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
+# The macro placer keeps 10 um around each macro. A laid-out block has pins
+# on every side and needs the room for the wires into them, and with 2 um the
+# placer packed the 16 register files of sm_cmd so closely that the detailed
+# placer could not legalize 39 cells between them.
+export MACRO_PLACE_HALO = 10 10
+
 # Hold repair after clock tree synthesis and global routing aims 30 ps above
 # zero. The clock wires to the register-file macros of sm_cmd_tables are long,
 # and without the margin the routed block missed hold at BC by 18.7 ps on a
@@ -44,10 +50,6 @@ export ADDITIONAL_LEFS += $(SM_HARD_LEFS)
 export WC_LIB_FILES += $(SM_HARD_WC_LIBS)
 export BC_LIB_FILES += $(SM_HARD_BC_LIBS)
 export ADDITIONAL_GDS += $(SM_HARD_GDS)
-# A block has pins on every side, so the macro placer keeps 10 um around each
-# macro (and from the die edge) for the wires into them. With 2 um the first
-# trial left the global router with overflow in front of a block on the edge.
-export MACRO_PLACE_HALO = 10 10
 # sm_top places the units themselves, whose power pins are on M7
 ifeq ($(SM_TOP),sm_top)
 export PDN_TCL = $(SM_ROOT)/syn/pnr/pdn_top.tcl
