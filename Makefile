@@ -184,7 +184,7 @@ synth:
 # with its large blocks placed as macros, each block laid out on its own first
 # (syn/pnr/layouts.txt). Layouts run side by side within PNR_MEMORY GiB, and
 # the target fails if any layout fails or is not run.
-PNR_JOBS ?= 3
+PNR_JOBS ?= 4
 PNR_MEMORY ?= 20
 
 pnr:

@@ -35,16 +35,11 @@ and the SDC then drives that one net with a zero transition instead of a
 BUFx2. The layout runs drive ``rst_n`` like every other input and buffer the
 net themselves.
 
-The default build meets 360 MHz before placement with 751 ps of setup slack
-and no failing endpoint, reset paths included. We ran ``make synth
-SYNTH_JOBS=3`` on the present RTL except for the ring index change of sm_cmd,
-and stopped its timing step, which would have timed the old sm_cmd. We then
-synthesized sm_cmd again after that change (``syn/run_synth.sh -N -t
-sm_cmd -n full/sm_cmd -a`` with the build's parameters) and timed the joined
-netlists with ``syn/run_synth.sh -u -k -a -n full -p 10``. No other
-synthesized file changed in between. The units were synthesized in 23 minutes
-of wall time on 8 cores that two layout runs shared, and the timing took
-4 minutes and 11.6 GiB of memory.
+The default build meets 360 MHz before placement with 712 ps of setup slack
+and no failing endpoint, reset paths included. ``make synth SYNTH_JOBS=2`` ran
+on the present RTL, from a clean clone. The units were synthesized in 53
+minutes of wall time on 8 cores that layout runs shared, and the timing took
+6 minutes and 11.7 GiB of memory.
 
 .. list-table::
    :header-rows: 1
@@ -67,13 +62,13 @@ of wall time on 8 cores that two layout runs shared, and the timing took
      - 9,707.8
      - 11,565
      - 0
-     - +1,198 ps
+     - +1,005 ps
    * - sm_spad
-     - 462,494
-     - 399,841.5
+     - 477,820
+     - 401,275.5
      - 12,120
      - 128
-     - +1,414 ps
+     - +1,299 ps
    * - sm_ntt
      - 1,043,447
      - 115,779.9
@@ -81,17 +76,17 @@ of wall time on 8 cores that two layout runs shared, and the timing took
      - 0
      - +751 ps
    * - sm_mac
-     - 840,272
-     - 94,155.0
+     - 850,888
+     - 95,379.8
      - 25,695
      - 0
-     - +1,035 ps
+     - +887 ps
    * - sm_bconv (with sm_scale)
      - 1,412,985
      - 160,320.9
      - 46,182
      - 12
-     - +985 ps
+     - +712 ps
    * - sm_seq
      - 30,056
      - 4,031.3
@@ -105,11 +100,11 @@ of wall time on 8 cores that two layout runs shared, and the timing took
      - 0
      - +812 ps
    * - Total
-     - 3,865,398
-     - 799,817.1
+     - 3,891,340
+     - 802,475.9
      - 124,163
      - 156
-     - +751 ps
+     - +712 ps
 
 The area counts standard cells and RAM macros, and most of the scratchpad's
 area is its 128 macros. A unit's slack is that of the worst path that ends in
@@ -119,33 +114,34 @@ groups of the same run are listed below.
 =========== ============ =============================================================
 Slack (ps)  Arrival (ps) Start and end
 =========== ============ =============================================================
+712         2,058        ``u_dma/u_rd/u_spin`` output flop to ``u_bconv/u_wr/u_fifo/wr_ptr_reg``
 751         2,010        ``u_ntt/st_active_reg`` to ``u_ntt/u_twiddle/g_unit[*].u_mul/s1_x_reg`` (992 endpoints)
+771         1,989        same start as the first to ``u_bconv/u_wr/u_fifo/rd_ptr_reg``
+782         1,948        same start to the write enable of the FIFO register files
 812         1,134        ``rst_n`` to ``s_axil_rvalid``
+834         1,896        same start as the first to the read enable of the FIFO register files
+847         1,914        same start to ``u_bconv/u_feed.credit_reg``
 856         1,090        ``rst_n`` to ``s_axil_wready``
-898         1,048        ``rst_n`` to ``s_axil_arready``
-910         1,036        ``rst_n`` to ``s_axil_awready``
-923         1,023        ``rst_n`` to ``s_axil_bvalid``
-985         1,785        ``u_dma/u_rd/u_spin`` output flop to ``u_bconv/u_wr/u_fifo/wr_ptr_reg``
-1,013       1,748        same start to ``u_bconv/u_feed.credit_reg``
-1,027       1,733        ``u_ntt/dp_scale_reg`` to ``u_ntt/u_datapath/g_unit[*].u_butterfly/u_mul/s1_x_reg`` (992 endpoints)
-1,035       1,724        ``u_dma/u_rd/u_spin`` output flop to ``u_mac/active_reg``
+887         1,872        same start as the first to ``u_mac/active_reg``
+890         1,882        same start to ``u_mac/remain_reg``
 =========== ============ =============================================================
 
-The worst path runs from the active flag of an sm_ntt stage into the operand
-select of the twiddle multipliers. Next come the AXI4-Lite handshakes of
-sm_cmd, which are gated by ``rst_n`` so that no port accepts a transfer in
-reset. They count from the port's input delay of 834 ps through the reset
-buffers of sm_cmd into the output delay of the port, and keep over 800 ps.
-The others start at the head of the word FIFO of sm_dma's read engine and pass
-through the bank arbitration of the scratchpad into the grant of another
-requester, which is why sm_bconv and sm_mac show up as well. Every group has
-more than a quarter of the cycle left.
+Most of the worst paths start at the head of the word FIFO of sm_dma's read
+engine and pass through the bank arbitration of the scratchpad into the grant
+of another requester, which is why sm_bconv and sm_mac show up. The
+arbitration now crosses the boundary of a bank group (below), which Yosys keeps
+as a module of its own, and these paths lost about 270 ps against the
+synthesis before that change. Next comes the active flag of an sm_ntt stage
+into the operand select of the twiddle multipliers, and then the AXI4-Lite
+handshakes of sm_cmd, which are gated by ``rst_n`` so that no port accepts a
+transfer in reset. Every group has more than a quarter of the cycle left.
 
 Moving the output FIFO of sm_bconv_wr and the prime table of sm_cmd into
 register files took sm_bconv from 1,546,582 cells to 1,412,985 and sm_cmd from
-68,229 to 8,935, against the synthesis of release 1.0. sm_mac has 563 cells
-more than then and sm_seq 50 more, and sm_dma, sm_spad and sm_ntt have the
-same counts.
+68,229 to 8,935, against the synthesis of release 1.0. Each sm_mac lane and
+each group of four scratchpad banks is now a module of its own, so that the
+layout can place it as a block. Yosys keeps those modules, and sm_mac grew by
+10,616 cells and sm_spad by 15,326 against the synthesis before the split.
 
 Arrays and RAM macros
 ---------------------
