@@ -48,14 +48,15 @@ sm_seq      ``sm_seq_expand`` with ``sm_seq_rom`` and ``sm_seq_decode``,
             ``sm_seq_ready``, ``sm_seq_xfer`` and ``sm_seq_retire``
 sm_dma      ``sm_dma_rd`` and ``sm_dma_wr``, each with two ``sm_dma_gen``,
             an ``sm_dma_arb``, an ``sm_dma_pool`` and an ``sm_dma_xtab``
-sm_spad     32 ``sm_ram_sp`` banks with one ``sm_spad_arb`` each
+sm_spad     eight ``sm_spad_group``, each with four ``sm_ram_sp`` banks and
+            one ``sm_spad_arb`` per bank
 sm_ntt      ``sm_ntt_seed`` with ``sm_ntt_seed_decode`` and
             ``sm_ntt_seed_file``, ``sm_ntt_geom``, ``sm_ntt_addr``,
             ``sm_ntt_twiddle``, ``sm_ntt_datapath`` with 16
             ``sm_ntt_butterfly``
 sm_mac      four ``sm_mac_port`` and ``sm_mac_core`` with four
-            ``sm_mac_lanes``, ``sm_mac_acc``, two ``sm_mac_red`` and
-            ``sm_mac_out``
+            ``sm_mac_lanes`` of eight ``sm_mac_lane`` each, ``sm_mac_acc``,
+            two ``sm_mac_red`` and ``sm_mac_out``
 sm_bconv    ``sm_bconv_ctl``, ``sm_bconv_tiles``, ``sm_bconv_feed``,
             ``sm_bconv_in``, ``sm_bconv_array`` with 17 ``sm_bconv_pe``,
             ``sm_scale`` with two ``sm_scale_red``, ``sm_bconv_wr``
@@ -434,11 +435,36 @@ Scratchpad (sm_spad)
 
 The scratchpad holds 32 banks of 256-bit words, ``2^LOGN_MAX / 16`` rows deep
 (1,024 at the default), behind ``sm_ram_sp``. Group g is banks
-``4g`` to ``4g + 3``. Each bank has its own round-robin arbiter over the
-client ports, whose pointer moves past the last port granted. The grant is
-combinational, and a port's ``ready`` is the OR of its grants over all banks.
-A request to a group owned by sm_ntt is masked before arbitration, and the NTT
-lanes write the bank input registers directly, without arbitration.
+``4g`` to ``4g + 3``, and each group is one ``sm_spad_group``. The eight
+groups are the same module, so the layout can place one block eight times.
+sm_spad decodes the slot and word of every client request and NTT lane access
+into a group, a bank of the group and a row, and hands each group only the
+requests and lane accesses that fall in it.
+
+Each bank has its own round-robin arbiter (``sm_spad_arb``) over the client
+ports, whose pointer moves past the last port granted. The grant is
+combinational and leaves the group, and sm_spad forms a port's ``ready`` as
+the OR of its grants over all 32 banks. A request to a group owned by sm_ntt
+is masked in sm_spad before it reaches the group, and the NTT lanes write the
+bank input registers directly, without arbitration.
+
+=================== ==========================================================
+Module              Contents
+=================== ==========================================================
+``sm_spad``         Group, bank and row decode, NTT ownership mask, requests
+                    and lane hits per group, ``c_req_ready``, read return
+                    registers, 8:1 group select, output registers
+``sm_spad_group``   Four ``sm_spad_arb``, bank input select and registers,
+                    four ``sm_ram_sp``, a combinational 4:1 bank select per
+                    client port and NTT lane
+=================== ==========================================================
+
+Read data leaves a group without a register. sm_spad keeps the bank of every
+read for two cycles, returns its low two bits to all groups as the bank
+select, and picks the group with the high three bits into its output register.
+The checker ``sm_spad_chk`` is bound to sm_spad, which forms requests only per
+group, so it decodes the bank request of every port itself and checks the
+grants against that.
 
 The number of client ports is the parameter ``CLIENTS``. sm_top has eight, as
 listed under Scratchpad ports, and sm_rot_top has nine, with sm_auto on port 8
@@ -449,10 +475,10 @@ the nine-port build as well as the three builds with eight.
 ===== ============================================================
 Cycle Client read accepted at t
 ===== ============================================================
-t     Arbitration and grant, ``ready`` high
+t     Arbitration and grant in the group, ``ready`` high
 t + 1 Bank input register (enable, write, row, data), RAM access
-t + 2 RAM data out
-t + 3 Output register, ``c_rd_valid``
+t + 2 RAM data out, bank select in the group, group select
+t + 3 Output register in sm_spad, ``c_rd_valid``
 ===== ============================================================
 
 For example, word 1234 of slot 5 sits in group 2. The 2-bit digits of 1234 are
@@ -686,11 +712,13 @@ Lanes and lazy sums
 ~~~~~~~~~~~~~~~~~~~
 
 The core has ``2 * BUTTERFLIES`` lanes in ``BUTTERFLIES / 4`` groups of eight
-(``sm_mac_lanes``), one lane per coefficient of a word. A lane is a 32x32
-multiply between registered operands and a registered 64-bit product, and
-nothing follows the multiply in its stage. All three operations use the same
-lanes, and in a phase product j runs on group ``j mod G``, with G the number of
-groups.
+(``sm_mac_lanes``), one lane per coefficient of a word. Each lane is an
+``sm_mac_lane``, a 32x32 multiply between registered operands and a registered
+64-bit product, and nothing follows the multiply in its stage. The eight lanes
+of a group share their load enables. The lane is a module of its own so that
+the layout can build it once as a block and place it for every lane. All three
+operations use the same lanes, and in a phase product j runs on group
+``j mod G``, with G the number of groups.
 
 ========= =============================== ================================ ===============
 Operation Products per word               Sums                             Largest sum
@@ -745,8 +773,8 @@ Stage  Content
 0      Pop the operands of one step, once per phase
 1      TENSOR ``a0 + a1`` and ``b0 + b1``, FINISH ``acc + H``, on the queue
        heads
-2      FINISH subtracts conv, lane operands of the phase
-3      Lane products
+2      FINISH subtracts conv, operands of the phase into ``sm_mac_lane``
+3      Lane products, registered in ``sm_mac_lane``
 4      Lazy sums in ``sm_mac_acc``
 5      Fold below 2^62 in ``sm_mac_red``
 6 to 8 Barrett stages 2 to 4 of ``sm_modred``
