@@ -1,6 +1,8 @@
 # Sign-off figures of the routed design, per corner, for syn/pnr/check.py.
 # ORFS sources this after its own final report, with parasitics loaded.
 
+source [file join [file dirname [info script]] corner_slack.tcl]
+
 set out [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # cell count without fill, tap and decap cells
@@ -55,14 +57,5 @@ puts $out "unclocked_registers [timing_problems no_clock]"
 puts $out "unconstrained_endpoints [timing_problems unconstrained_endpoints]"
 puts $out "combinational_loops [timing_problems loops]"
 
-foreach corner $::env(CORNERS) {
-  set scene [sta::find_scene $corner]
-  set figures {}
-  foreach check {setup hold} min_max {max min} {
-    set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
-    set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $min_max]]
-    lappend figures [format "%s_ws %.1f %s_tns %.1f" $check $worst $check $total]
-  }
-  puts $out "corner $corner [join $figures { }]"
-}
+write_corner_slack $out $::env(CORNERS)
 close $out
