@@ -26,6 +26,25 @@ def read(path):
     return path.read_text()
 
 
+def parse_corner(words, path, line):
+    """Corner name and its setup and hold slack figures from one report line."""
+    if len(words) != 10 or words[0] != "corner" or \
+            words[2::2] != ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
+        raise ReportError(f"{path.name}: cannot parse '{line}'")
+    try:
+        return words[1], [float(value) for value in words[3::2]]
+    except ValueError:
+        raise ReportError(f"{path.name}: cannot parse '{line}'") from None
+
+
+def check_corners(corners, path):
+    for corner in CORNERS:
+        if corner not in corners:
+            raise ReportError(f"{path.name}: no line for corner {corner}")
+        if any(abs(value) >= NO_PATH_SLACK for value in corners[corner]):
+            raise ReportError(f"{path.name}: no timed path at corner {corner}")
+
+
 def parse_signoff(path):
     """Key and value lines, plus one line per corner with four slack figures."""
     figures = {}
@@ -35,12 +54,8 @@ def parse_signoff(path):
             continue
         words = line.split()
         if words[0] == "corner":
-            if len(words) != 10 or words[2::2] != ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
-                raise ReportError(f"{path.name}: cannot parse '{line}'")
-            try:
-                corners[words[1]] = [float(value) for value in words[3::2]]
-            except ValueError:
-                raise ReportError(f"{path.name}: cannot parse '{line}'") from None
+            corner, slacks = parse_corner(words, path, line)
+            corners[corner] = slacks
         elif len(words) == 2 and re.fullmatch(r"-?[0-9]+(\.[0-9]+)?", words[1]):
             figures[words[0]] = float(words[1])
         else:
@@ -48,11 +63,7 @@ def parse_signoff(path):
     for key in COUNTS:
         if key not in figures:
             raise ReportError(f"{path.name}: no {key} line")
-    for corner in CORNERS:
-        if corner not in corners:
-            raise ReportError(f"{path.name}: no line for corner {corner}")
-        if any(abs(value) >= NO_PATH_SLACK for value in corners[corner]):
-            raise ReportError(f"{path.name}: no timed path at corner {corner}")
+    check_corners(corners, path)
     return figures, corners
 
 
@@ -149,20 +160,27 @@ def parse_context(path):
     """Slack per corner of the timing run with the blocks in place."""
     corners = {}
     for line in read(path).splitlines():
-        words = line.split()
-        if len(words) != 10 or words[0] != "corner" or \
-                words[2::2] != ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
-            raise ReportError(f"{path.name}: cannot parse '{line}'")
-        try:
-            corners[words[1]] = [float(value) for value in words[3::2]]
-        except ValueError:
-            raise ReportError(f"{path.name}: cannot parse '{line}'") from None
-    for corner in CORNERS:
-        if corner not in corners:
-            raise ReportError(f"{path.name}: no line for corner {corner}")
-        if any(abs(value) >= NO_PATH_SLACK for value in corners[corner]):
-            raise ReportError(f"{path.name}: no timed path at corner {corner}")
+        corner, slacks = parse_corner(line.split(), path, line)
+        corners[corner] = slacks
+    check_corners(corners, path)
     return corners
+
+
+def print_corners(corners):
+    for corner in CORNERS:
+        setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
+        print(f"{corner:6} {setup_ws:9.1f} {setup_tns:11.1f} {hold_ws:9.1f} {hold_tns:11.1f}")
+
+
+def slack_failures(corners, where=""):
+    failures = []
+    for corner in CORNERS:
+        setup_ws, _, hold_ws, _ = corners[corner]
+        if setup_ws < 0:
+            failures.append(f"negative setup slack at {corner}{where}")
+        if hold_ws < 0:
+            failures.append(f"negative hold slack at {corner}{where}")
+    return failures
 
 
 def main():
@@ -194,15 +212,10 @@ def main():
     print(f"ports           {figures['data_inputs']:.0f} data inputs, {figures['outputs']:.0f} "
           "outputs")
     print("corner  setup WS   setup TNS   hold WS    hold TNS  (ps)")
-    for corner in CORNERS:
-        setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
-        print(f"{corner:6} {setup_ws:9.1f} {setup_tns:11.1f} {hold_ws:9.1f} {hold_tns:11.1f}")
-
+    print_corners(corners)
     if context:
         print("with the blocks' netlists and parasitics in place of their models")
-        for corner in CORNERS:
-            setup_ws, setup_tns, hold_ws, hold_tns = context[corner]
-            print(f"{corner:6} {setup_ws:9.1f} {setup_tns:11.1f} {hold_ws:9.1f} {hold_tns:11.1f}")
+        print_corners(context)
 
     failures = check_port_delays(ports, figures, "6_final.sdc")
     if period > CLOCK_PERIOD_MAX:
@@ -212,19 +225,9 @@ def main():
     for key in ZERO_COUNTS:
         if figures[key]:
             failures.append(f"{figures[key]:.0f} {key.replace('_', ' ')}")
-    for corner in CORNERS:
-        setup_ws, _, hold_ws, _ = corners[corner]
-        if setup_ws < 0:
-            failures.append(f"negative setup slack at {corner}")
-        if hold_ws < 0:
-            failures.append(f"negative hold slack at {corner}")
-
-    for corner in CORNERS if context else ():
-        setup_ws, _, hold_ws, _ = context[corner]
-        if setup_ws < 0:
-            failures.append(f"negative setup slack at {corner} with the blocks in place")
-        if hold_ws < 0:
-            failures.append(f"negative hold slack at {corner} with the blocks in place")
+    failures += slack_failures(corners)
+    if context:
+        failures += slack_failures(context, " with the blocks in place")
 
     # The per-corner figures come from our own script, so they must agree with
     # the worst slack that ORFS reports over all corners.
