@@ -14,27 +14,39 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 
 
-def read_layouts(path):
+def read_layouts(path, budget):
     """Name, peak memory, run_pnr.sh arguments and blocks of each layout."""
     layouts = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
-        name, memory, *args = shlex.split(line)
-        blocks = []
-        for index, arg in enumerate(args):
-            if arg == "-b":
-                blocks = args[index + 1].split()
+        where = f"{path.name}:{number}"
+        try:
+            words = shlex.split(line)
+        except ValueError as error:
+            sys.exit(f"{where}: {error}")
+        try:
+            name, memory, *args = words
+            memory = float(memory)
+        except ValueError:
+            sys.exit(f"{where}: expected a name, a peak memory in GiB and run_pnr.sh options")
+        if memory > budget:
+            sys.exit(f"{where}: {name} needs {memory:g} GiB, more than the {budget:g} GiB "
+                     "that the layouts may take together")
+        options = dict(zip(args, args[1:]))
+        blocks = options.get("-b", "").split()
         if name in layouts:
-            sys.exit(f"{path.name}:{number}: {name} is listed twice")
+            sys.exit(f"{where}: {name} is listed twice")
         for block in blocks:
             if block not in layouts:
-                sys.exit(f"{path.name}:{number}: block {block} must be listed before {name}")
-        stem = args[args.index("-n") + 1] if "-n" in args else args[args.index("-t") + 1]
+                sys.exit(f"{where}: block {block} must be listed before {name}")
+        stem = options.get("-n", options.get("-t"))
+        if stem is None:
+            sys.exit(f"{where}: {name} gives neither -t nor -n, so its build folder is unknown")
         if stem != name:
-            sys.exit(f"{path.name}:{number}: {name} would be built as {stem}")
-        layouts[name] = {"args": args, "blocks": blocks, "memory": float(memory)}
+            sys.exit(f"{where}: {name} would be built as {stem}")
+        layouts[name] = {"args": args, "blocks": blocks, "memory": memory}
     return layouts
 
 
@@ -51,14 +63,14 @@ def available_memory():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-j", "--jobs", type=int, default=3, help="layouts at once at most")
+    parser.add_argument("-j", "--jobs", type=int, default=4, help="layouts at once at most")
     parser.add_argument("-m", "--memory", type=float, default=20.0,
                         help="GiB that the layouts running at once may take together")
     parser.add_argument("--list", default=str(ROOT / "syn/pnr/layouts.txt"))
     parser.add_argument("names", nargs="*", help="only these layouts and their blocks")
     args = parser.parse_args()
 
-    layouts = read_layouts(Path(args.list))
+    layouts = read_layouts(Path(args.list), args.memory)
     wanted = set()
     pending = list(args.names or layouts)
     while pending:
