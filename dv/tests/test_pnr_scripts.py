@@ -259,7 +259,6 @@ FOUR_EQUAL = "".join(f"layout_{index}  3  -m -t layout_{index}\n" for index in r
     (4, 7, 2),     # budget for two of 3 GiB
     (2, 100, 2),   # job limit
     (4, 100, 4),
-    (3, 2, 1),     # each above the budget, so each runs alone
 ])
 def test_budget_and_job_limit(tree, drive, jobs, budget, allowed):
     tree.write_list(FOUR_EQUAL)
@@ -312,15 +311,22 @@ def test_unknown_name_stops_the_run(tree):
     assert tree.runs() == []
 
 
-@pytest.mark.xfail(strict=True, raises=ValueError,
-                   reason="run_all.py takes the build stem from -n or -t and raises ValueError "
-                          "on a line with neither, which run_pnr.sh lays out as sm_top")
-def test_top_level_without_t_option(tree, drive):
-    tree.write_list("block  1  -m -t block\nsm_top  1  -b block\n")
-    status, output = drive("-j", "2")
+def test_layout_above_budget_stops_the_run(tree):
+    tree.write_list(FOUR_EQUAL)
+    result = run_script(tree, "-j", "3", "-m", "2")
 
-    assert status == 0
-    assert summary(output) == {"block": "passed", "sm_top": "passed"}
+    assert result.returncode != 0
+    assert "layout_0" in result.stderr
+    assert tree.runs() == []
+
+
+def test_line_without_t_or_n_stops_the_run(tree):
+    tree.write_list("block  1  -m -t block\nsm_top  1  -b block\n")
+    result = run_script(tree, "-j", "2")
+
+    assert result.returncode != 0
+    assert "sm_top" in result.stderr and "Traceback" not in result.stderr
+    assert tree.runs() == []
 
 
 # whole driver script with its own 10 s poll
@@ -817,9 +823,6 @@ def test_check_disagreeing_finish_report_fails(tmp_path, worst, summary_setup):
     assert_fails(*run_check(tmp_path, files))
 
 
-@pytest.mark.xfail(strict=True, reason="signoff.tcl writes slack to 0.1 ps, so a slack of "
-                   "-0.04 ps reads as -0.0, which check.py takes as not negative, and the "
-                   "VIOLATED worst path of 6_finish.rpt is within its 0.1 ps agreement")
 @pytest.mark.parametrize("check", ["setup", "hold"])
 def test_check_slack_below_zero_by_rounding_fails(tmp_path, check):
     corners = dict(CLEAN_CORNERS)
@@ -834,8 +837,6 @@ def test_check_slack_below_zero_by_rounding_fails(tmp_path, check):
     assert_fails(*run_check(tmp_path, files))
 
 
-@pytest.mark.xfail(strict=True, reason="check.py reads a slack of nan as a number, and no "
-                   "comparison with nan fails, so the layout passes")
 def test_check_nan_slack_fails(tmp_path):
     files = report_set()
     files["reports/6_signoff.rpt"] = replace_once(files["reports/6_signoff.rpt"],

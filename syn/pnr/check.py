@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Checks the reports of one ORFS layout run against the sign-off rules."""
 
+import math
 import re
 import sys
 from pathlib import Path
@@ -32,9 +33,12 @@ def parse_corner(words, path, line):
             words[2::2] != ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
         raise ReportError(f"{path.name}: cannot parse '{line}'")
     try:
-        return words[1], [float(value) for value in words[3::2]]
+        slacks = [float(value) for value in words[3::2]]
     except ValueError:
         raise ReportError(f"{path.name}: cannot parse '{line}'") from None
+    if any(math.isnan(value) for value in slacks):
+        raise ReportError(f"{path.name}: cannot parse '{line}'")
+    return words[1], slacks
 
 
 def check_corners(corners, path):
@@ -176,9 +180,10 @@ def slack_failures(corners, where=""):
     failures = []
     for corner in CORNERS:
         setup_ws, _, hold_ws, _ = corners[corner]
-        if setup_ws < 0:
+        # a slack above -0.05 ps is written as -0.0
+        if math.copysign(1.0, setup_ws) < 0:
             failures.append(f"negative setup slack at {corner}{where}")
-        if hold_ws < 0:
+        if math.copysign(1.0, hold_ws) < 0:
             failures.append(f"negative hold slack at {corner}{where}")
     return failures
 
