@@ -41,11 +41,18 @@ else
 export PDN_TCL = $(SM_ROOT)/syn/pnr/pdn_parent.tcl
 endif
 
+# A layout under another cell name (run_pnr.sh -n) synthesizes a wrapper of
+# that name, and syn/pnr/canonicalize.tcl puts the module in its place.
+ifneq ($(or $(SM_CELL),$(SM_TOP)),$(SM_TOP))
+export DESIGN_NAME = $(SM_CELL)
+export SYNTH_CANONICALIZE_TCL = $(SM_ROOT)/syn/pnr/canonicalize.tcl
+endif
+
 # Laid-out blocks placed as macros (run_pnr.sh -b). Synthesis sees them as
 # black boxes, and the layout reads their abstracts and their models at each
 # corner.
 ifneq ($(strip $(SM_HARD_CELLS)),)
-export SYNTH_CANONICALIZE_TCL = $(SM_ROOT)/syn/pnr/strip_params.tcl
+export SYNTH_CANONICALIZE_TCL = $(SM_ROOT)/syn/pnr/canonicalize.tcl
 export ADDITIONAL_LEFS += $(SM_HARD_LEFS)
 export WC_LIB_FILES += $(SM_HARD_WC_LIBS)
 export BC_LIB_FILES += $(SM_HARD_BC_LIBS)

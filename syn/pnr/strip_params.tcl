@@ -13,16 +13,17 @@ proc rtlil_value { text } {
   return $text
 }
 
-foreach cell $::env(SM_HARD_CELLS) file $::env(SM_HARD_PARAM_FILES) {
+foreach cell $::env(SM_HARD_CELLS) module $::env(SM_HARD_MODULES) \
+  file $::env(SM_HARD_PARAM_FILES) {
   set channel [open $file]
   set expected [string trim [read $channel]]
   close $channel
 
-  set text [tee -q -s result.string dump t:$cell]
+  set text [tee -q -s result.string dump t:$module]
   set names {}
   set instance {}
   foreach line [split $text "\n"] {
-    if { [regexp "^\\s*cell \\\\$cell (\\S+)" $line match name] } {
+    if { [regexp "^\\s*cell \\\\$module (\\S+)" $line match name] } {
       set instance $name
       set values [dict create]
     } elseif { $instance ne {} && [regexp {^\s*parameter \\(\S+) (\S+)} $line match name value] } {
@@ -31,13 +32,23 @@ foreach cell $::env(SM_HARD_CELLS) file $::env(SM_HARD_PARAM_FILES) {
     } elseif { $instance ne {} && [regexp {^\s*end\s*$} $line] } {
       dict for {name value} $expected {
         if { ![dict exists $values $name] || [dict get $values $name] != $value } {
-          error "instance $instance of $cell does not have $name = $value of its layout"
+          error "instance $instance of $module does not have $name = $value of its layout $cell"
         }
       }
       set instance {}
     }
   }
   foreach name [lsort -unique $names] {
-    setparam -unset $name t:$cell
+    setparam -unset $name t:$module
+  }
+
+  # A block laid out under another cell name (run_pnr.sh -n) is black-boxed
+  # under its module name, because that is what the RTL instantiates, and its
+  # instances are retyped to the cell here. The black box has the ports of the
+  # first instance, and run_pnr.sh takes one layout of a module per unit, so
+  # a copy of it under the cell name has the ports of this layout.
+  if { $cell ne $module } {
+    yosys copy $module $cell
+    chtype -set $cell t:$module
   }
 }
