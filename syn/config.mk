@@ -1,9 +1,10 @@
-# ORFS design configuration for Sulmona-FHE synthesis on ASAP7.
-# run_synth.sh and run_pnr.sh set the SM_* variables (top, files, parameters).
+# ORFS design configuration for Sulmona-FHE synthesis on ASAP7
 
 SM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
+
+# top, files and parameters, set by run_synth.sh and run_pnr.sh
 export DESIGN_NAME = $(or $(SM_TOP),sm_top)
 export DESIGN_NICKNAME = $(or $(SM_NICKNAME),sm_top)
 
@@ -28,8 +29,9 @@ export ABC_AREA ?= 0
 export ADDER_MAP_FILE :=
 
 # Some arrays are flops by design: the sm_fifo queues (the largest is the
-# 32-entry output FIFO of sm_bconv_wr, 16,864 bits) and the per-bank request
-# and read-data registers of sm_spad, which Yosys collects as memories. We
+# 32-entry output FIFO of sm_bconv_wr, 16,864 bits), the bank input
+# registers of each sm_spad_group (4 x 256 bits of write data) and the
+# read-data registers of sm_spad, which Yosys collects as memories. We
 # raise the limit to 32,768 bits for them. Every RAM goes through sm_ram_sp
 # and its macros, and the smallest scratchpad bank has 65,536 bits, so a
 # bank that fell back to flops would still stop synthesis here.

@@ -1,5 +1,4 @@
-# Shared set-up of the ORFS runs, sourced by run_synth.sh and run_pnr.sh.
-# Expects root, build and lists (an array of file lists) to be set.
+# Shared set-up of the ORFS runs of run_synth.sh and run_pnr.sh
 
 : "${FLOW_HOME:?FLOW_HOME must point at the ORFS flow directory}"
 
@@ -17,10 +16,10 @@ read_list() {
   done < "$list"
 }
 
-# Sources from the file lists, relative to the repository root. We
-# synthesize a snapshot under the build folder so that edits made while the
-# flow runs cannot mix two versions of the RTL. Pass "keep" to reuse the
-# snapshot of an earlier run.
+# Sources named by the file lists in the array lists, with paths relative to
+# root. We synthesize a snapshot under the build folder so that edits made
+# while the flow runs cannot mix two versions of the RTL. Pass "keep" to
+# reuse the snapshot of an earlier run.
 prepare_sources() {
   local entries=() entry list path
   for list in "${lists[@]}"; do
@@ -49,16 +48,6 @@ prepare_sources() {
       *) files+=("$path") ;;
     esac
   done
-
-  # A resumed run synthesizes its snapshot as it was taken, so a file that a
-  # list gained since then is left out rather than copied in, which would
-  # make the flow start again from synthesis.
-  if [ "${1:-}" = keep ]; then
-    mapfile -t files < <(for path in "${files[@]}"; do
-      case $path in "$snapshot"/*) [ -f "$path" ] || continue ;; esac
-      echo "$path"
-    done)
-  fi
 
   # a file named twice would define its module twice
   mapfile -t files < <(printf '%s\n' "${files[@]}" | awk '!seen[$0]++')

@@ -18,7 +18,10 @@
 # A unit or block is laid out with the parameters of its instance in the
 # reduced sm_top, and every instance of it must have the same ones unless -i
 # names the one to take.
-# ORFS restarts from the last finished stage, so a second call resumes.
+# A second call resumes from the last finished stage. If an input of the
+# layout changed since its build folder was started (the RTL, the ORFS
+# configuration, the constraints, the layout scripts, the parameters or the
+# options), the call removes the earlier work and starts again.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -36,7 +39,7 @@ while getopts "t:i:n:mb:s:" opt; do
     m) macro=1 ;;
     b) blocks=$OPTARG ;;
     s) settings+=("$OPTARG") ;;
-    *) sed -n '2,23p' "$0"; exit 2 ;;
+    *) awk 'NR == 1 { next } !/^#/ { exit } { sub(/^# ?/, ""); print }' "$0"; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -51,19 +54,70 @@ mkdir -p "$build"
 exec 9> "$build/lock"
 flock 9
 
+# A run that stops early must not leave the pass of an earlier run behind.
+rm -f "$build/module.txt" "$build/check.txt"
+
 source "$root/syn/flow.sh"
-if [ -f "$build/results/asap7/$name/base/1_2_yosys.v" ]; then
-  prepare_sources keep
-else
-  prepare_sources
-fi
+
+# RTL fingerprint over the rtl tree below a folder and the sources that the
+# file lists name. A source outside the tree is hashed where it is.
+rtl_fingerprint() {
+  local list kind path
+  {
+    (cd "$1" && find rtl \( -type f -o -type l \) -print0 | LC_ALL=C sort -z | xargs -0 sha256sum) ||
+      exit 1
+    for list in "${lists[@]}"; do
+      read_list "$root/$list" | while read -r kind path; do
+        echo "$kind $path"
+        case $kind/$path in
+          file/rtl/*) ;;
+          file//*) sha256sum "$path" ;;
+          file/*) sha256sum "$root/$path" ;;
+        esac
+      done
+    done
+  } | sha256sum | cut -d' ' -f1
+}
+rtl=$(rtl_fingerprint "$root")
+
 export SM_TOP=$top
 export SM_CELL=$cell
 export SM_NICKNAME=$name
 
-# A macro block routes up to M6 and leaves its M6 straps as power pins. A
-# layout with blocks takes each one's abstract and timing models and powers
-# it from M7 (syn/pnr/pdn_parent.tcl). Only a block that passed is taken.
+# parameters of the block where the reduced sm_top instances it
+export SM_TOP_PARAMS=
+if [ "$top" != sm_top ]; then
+  reduced=$(sed -n 's/^SM_REDUCED_PARAMS = //p' "$root/syn/pnr/config.mk")
+  SM_TOP_PARAMS=$(cd "$root" &&
+    python3 "$root/syn/pnr/params.py" ${instance:+--instance "$instance"} "$top" $reduced)
+  echo "parameters of $top: $SM_TOP_PARAMS"
+fi
+
+# A layout reads the files of its blocks, and of their blocks, under a shared
+# lock, so that none of them can be laid out again while this run uses them.
+declare -A lock_of
+lock_layout() {
+  local block_build=$1 descriptor
+  if [ -n "${lock_of[$block_build]:-}" ]; then
+    return
+  fi
+  if [ ! -f "$block_build/lock" ]; then
+    echo "layout of $cell needs the block in ${block_build#"$root"/}, which has not been laid out"
+    exit 1
+  fi
+  exec {descriptor}< "$block_build/lock"
+  if ! flock -n -s "$descriptor"; then
+    echo "waiting for the layout in ${block_build#"$root"/}"
+    flock -s "$descriptor"
+  fi
+  lock_of[$block_build]=$descriptor
+}
+
+# A block is placed as its abstract and timing models. A unit powers its
+# blocks, whose power pins are their M6 straps, from M7
+# (syn/pnr/pdn_parent.tcl), and sm_top powers its units, whose power pins are
+# their M7 straps, from M8 (syn/pnr/pdn_top.tcl). Only a block that passed
+# is taken.
 export SM_MACRO=$macro
 export SM_HARD_CELLS= SM_HARD_LEFS= SM_HARD_WC_LIBS= SM_HARD_BC_LIBS= SM_HARD_GDS=
 export SM_HARD_MODULES= SM_HARD_PARAM_FILES= SM_HARD_RESULTS=
@@ -73,6 +127,7 @@ block_setting="macro 1"
 declare -A layout_of
 for block in $blocks; do
   block_build="$root/build/syn/pnr/${block}_pnr"
+  lock_layout "$block_build"
   block_results="$block_build/results/asap7/${block}_pnr/base"
   block_cell=$(cat "$block_build/module.txt" 2> /dev/null || true)
   if [ -z "$block_cell" ] || [ "$(tail -1 "$block_build/check.txt" 2> /dev/null)" != PASS ] ||
@@ -120,11 +175,18 @@ export SM_BLACKBOXES=$SM_HARD_MODULES
 # that block's own blocks, and KLayout silently keeps only one of two cells
 # that share a name. So every hard cell below this layout, found through the
 # blocks listed in each block's setting.txt, must have a name of its own.
+# Every one of them must also come from the RTL of this layout.
 declare -A made_in
 made_in[$cell]=$build
 collect_hard_cells() {
   local block_build=$1 block_cell word listing=0
   local -a words
+  lock_layout "$block_build"
+  if [ "$(sed -n 's/^rtl //p' "$block_build/inputs.txt" 2> /dev/null)" != "$rtl" ]; then
+    echo "layout of $cell merges the block in ${block_build#"$root"/}, which was not laid out" \
+      "from the present RTL; lay it out again"
+    exit 1
+  fi
   block_cell=$(cat "$block_build/module.txt" 2> /dev/null || true)
   if [ -z "$block_cell" ] || [ ! -f "$block_build/setting.txt" ]; then
     echo "layout of $cell merges the block in ${block_build#"$root"/}, which has no module.txt or setting.txt"
@@ -150,37 +212,67 @@ for block in $blocks; do
   collect_hard_cells "$root/build/syn/pnr/${block}_pnr"
 done
 
-# parameters of the block where the reduced sm_top instances it
-export SM_TOP_PARAMS=
-if [ "$top" != sm_top ]; then
-  reduced=$(sed -n 's/^SM_REDUCED_PARAMS = //p' "$root/syn/pnr/config.mk")
-  SM_TOP_PARAMS=$(cd "$snapshot" &&
-    python3 "$root/syn/pnr/params.py" ${instance:+--instance "$instance"} "$top" $reduced)
-  echo "parameters of $top: $SM_TOP_PARAMS"
-fi
+setting="macro $macro blocks ${blocks:-none}${settings[*]:+ settings ${settings[*]}}"
 
-# A resumed run keeps its netlist, so it must not switch to another instance.
-if [ -f "$build/params.txt" ] && [ "$(cat "$build/params.txt")" != "$SM_TOP_PARAMS" ]; then
-  echo "$build was synthesized with parameters $(cat "$build/params.txt"); remove it to start again"
-  exit 1
+# inputs of the layout, one line each
+layout_inputs() {
+  local block block_params
+  echo "rtl $rtl"
+  (cd "$root" && sha256sum syn/config.mk syn/constraint.sdc syn/pnr/config.mk \
+    syn/pnr/canonicalize.tcl syn/pnr/strip_params.tcl syn/pnr/pdn_parent.tcl \
+    syn/pnr/pdn_top.tcl syn/pnr/signoff.tcl syn/pnr/corner_slack.tcl) |
+    awk '{ print $2, $1 }' || return 1
+  echo "module $top"
+  echo "cell $cell"
+  echo "parameters ${SM_TOP_PARAMS:-none}"
+  echo "setting $setting"
+  for block in $blocks; do
+    block_params=$(cat "$root/build/syn/pnr/${block}_pnr/params.txt") || return 1
+    echo "block $block ${block_params:-none}"
+  done
+}
+inputs=$(layout_inputs)
+
+# A build folder resumes only with the inputs it was started with, because
+# ORFS would otherwise go on with a netlist of other RTL or settings. The
+# snapshot of a fresh start must match the fingerprint that we record.
+if [ -f "$build/results/asap7/$name/base/1_2_yosys.v" ] &&
+  [ "$(cat "$build/inputs.txt" 2> /dev/null)" = "$inputs" ]; then
+  prepare_sources keep
+else
+  if [ -n "$(find "$build" -mindepth 1 -maxdepth 1 ! -name lock)" ]; then
+    if [ ! -f "$build/inputs.txt" ]; then
+      echo "$build has no record of its inputs"
+    elif [ "$(cat "$build/inputs.txt")" != "$inputs" ]; then
+      changed=$(printf '%s\n' "$inputs" | awk '
+        { key = $1 == "block" ? $1 " " $2 : $1 }
+        NR == FNR { old[key] = $0; next }
+        old[key] != $0 { print key }
+        { delete old[key] }
+        END { for (key in old) print key }' "$build/inputs.txt" - | sort -u | paste -sd, -)
+      echo "inputs of the layout in $build changed since it was started: $changed"
+    else
+      echo "synthesis in $build did not finish"
+    fi
+    echo "removing the earlier work in $build and starting again"
+    find "$build" -mindepth 1 -maxdepth 1 ! -name lock -exec rm -rf {} +
+  fi
+  prepare_sources
+  if [ "$(rtl_fingerprint "$build/src")" != "$rtl" ]; then
+    echo "the RTL changed while it was copied to $build/src; run again"
+    exit 1
+  fi
+  printf '%s\n' "$inputs" > "$build/inputs.txt"
 fi
 echo "$SM_TOP_PARAMS" > "$build/params.txt"
-if [ -f "$build/rtl_module.txt" ] && [ "$(cat "$build/rtl_module.txt")" != "$top" ]; then
-  echo "$build was laid out from module $(cat "$build/rtl_module.txt"); remove it to start again"
-  exit 1
-fi
 echo "$top" > "$build/rtl_module.txt"
+echo "$setting" > "$build/setting.txt"
 
 # A layout under another cell name synthesizes a wrapper of that name around
 # one instance of the module, which syn/pnr/canonicalize.tcl then renames.
 # The wrapper is rewritten only when it changes, because ORFS would otherwise
 # take the new file date as a reason to synthesize again.
 if [ "$cell" != "$top" ]; then
-  netlist="$build/results/asap7/$name/base/1_2_yosys.v"
-  if [ -f "$netlist" ] && ! grep -q "^module $cell(" "$netlist"; then
-    echo "the netlist in $build has no module $cell; remove it to start again"
-    exit 1
-  fi
   read -r -a pairs <<< "$SM_TOP_PARAMS"
   declarations=()
   overrides=()
@@ -202,13 +294,6 @@ if [ "$cell" != "$top" ]; then
   fi
   SM_VERILOG_FILES+=" $wrapper"
 fi
-setting="macro $macro blocks ${blocks:-none}${settings[*]:+ settings ${settings[*]}}"
-if [ -f "$build/setting.txt" ] && [ "$(cat "$build/setting.txt")" != "$setting" ]; then
-  echo "$build was laid out with $(cat "$build/setting.txt"); remove it to start again"
-  exit 1
-fi
-echo "$setting" > "$build/setting.txt"
-rm -f "$build/module.txt"
 
 orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk"
   WORK_HOME="$build" FLOW_VARIANT=base "${settings[@]}")
@@ -240,9 +325,22 @@ if [ "$target" = finish ]; then
   python3 "$root/syn/pnr/check.py" "${context[@]}" "$logs" "$reports" "$results" |
     tee "$build/check.txt"
   if [ "$(tail -1 "$build/check.txt")" = PASS ]; then
-    "${orfs[@]}" generate_abstract > "$build/abstract.log" 2>&1 ||
-      { tail -20 "$build/abstract.log"; echo "no abstract of $cell"; exit 1; }
+    # The ORFS target is phony, and a rewritten LEF would make every parent
+    # redo its layout from synthesis, so we run it only for a new design.
+    abstract_current() {
+      local file
+      for file in "$results/$cell.lef" "$results/${cell}_WC.lib" "$results/${cell}_BC.lib"; do
+        [ "$file" -nt "$results/6_final.odb" ] || return 1
+      done
+    }
+    if abstract_current; then
+      echo "abstract of $cell is up to date"
+    else
+      "${orfs[@]}" generate_abstract > "$build/abstract.log" 2>&1 ||
+        { tail -20 "$build/abstract.log"; echo "no abstract of $cell"; exit 1; }
+      abstract_current || { echo "generate_abstract left no new abstract of $cell"; exit 1; }
+      echo "abstract of $cell written"
+    fi
     echo "$cell" > "$build/module.txt"
-    echo "abstract of $cell written"
   fi
 fi

@@ -1,9 +1,10 @@
 # Design clean-up between elaboration and synthesis (SYNTH_CANONICALIZE_TCL)
 
-# A layout under its own cell name (run_pnr.sh -n) elaborates a wrapper of
-# that name around one instance of the module. We drop the wrapper and give
-# the elaborated module its name, so that the netlist, abstract and GDS of
-# the layout all carry the cell name and the ports stay those of the module.
+# layout under another cell name (run_pnr.sh -n)
+# The wrapper of that name holds one instance of the module. We drop the
+# wrapper and give the elaborated module its name, so that the netlist,
+# abstract and GDS of the layout all carry the cell name and the ports stay
+# those of the module.
 set cell $::env(DESIGN_NAME)
 if { $cell ne $::env(SM_TOP) } {
   select -assert-count 1 $cell/c:*

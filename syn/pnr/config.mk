@@ -18,10 +18,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
-# The macro placer keeps 10 um around each macro. A laid-out block has pins
-# on every side and needs the room for the wires into them, and with 2 um the
-# placer packed the 16 register files of sm_cmd so closely that the detailed
-# placer could not legalize 39 cells between them.
+# The macro placer keeps 10 um around each macro, because a laid-out block
+# has pins on every side and needs the room for the wires into them.
 export MACRO_PLACE_HALO = 10 10
 
 # Hold repair after clock tree synthesis and global routing aims 30 ps above

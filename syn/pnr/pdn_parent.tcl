@@ -1,8 +1,4 @@
-# Power grid of a unit. The standard cell grid is the platform's (M1 and M2
-# rails, M5 and M6 straps), with M7 straps on top that are also the unit's
-# power pins. A block placed as a macro routes no higher than M6 and brings
-# its M6 straps out as power pins, so the M7 straps cross it and drop vias
-# onto them.
+# Power grid of a unit, with M7 straps over its blocks
 
 # global connections
 add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
@@ -15,6 +11,8 @@ global_connect
 set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 
 # standard cell grid
+# The platform grid gets M7 straps on top, which are also the unit's power
+# pins.
 define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M7}
 add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
@@ -27,6 +25,8 @@ add_pdn_connect -grid {top} -layers {M5 M6}
 add_pdn_connect -grid {top} -layers {M6 M7}
 
 # laid-out blocks, named by SM_HARD_CELLS
+# A block routes no higher than M6 and brings its M6 straps out as power
+# pins, so the M7 straps cross it and drop vias onto them.
 set blocks [env_var_or_empty SM_HARD_CELLS]
 if { [llength $blocks] > 0 } {
   define_pdn_grid -name {blocks} -voltage_domains {CORE} -macro -cells $blocks \

@@ -1,7 +1,5 @@
-# A laid-out block is one fixed cell, and the netlist reader of the layout
-# refuses parameters on an instance, so its instances lose the parameters the
-# RTL gives them. Each instance must first have the values the block was laid
-# out with (its params.txt), or the unit would place the wrong layout.
+# Parameters of the laid-out blocks' instances, checked and then removed
+
 proc rtlil_value { text } {
   if { [regexp {^[0-9]+'([01]+)$} $text match bits] } {
     set value 0
@@ -19,12 +17,16 @@ foreach cell $::env(SM_HARD_CELLS) module $::env(SM_HARD_MODULES) \
   set expected [string trim [read $channel]]
   close $channel
 
+  # Every instance must have the values the block was laid out with (its
+  # params.txt), or the unit would place the wrong layout.
   set text [tee -q -s result.string dump t:$module]
   set names {}
   set instance {}
+  set instances 0
   foreach line [split $text "\n"] {
     if { [regexp "^\\s*cell \\\\$module (\\S+)" $line match name] } {
       set instance $name
+      incr instances
       set values [dict create]
     } elseif { $instance ne {} && [regexp {^\s*parameter \\(\S+) (\S+)} $line match name value] } {
       lappend names $name
@@ -38,6 +40,12 @@ foreach cell $::env(SM_HARD_CELLS) module $::env(SM_HARD_MODULES) \
       set instance {}
     }
   }
+  if { $instances == 0 } {
+    error "no instance of $module for its layout $cell in $::env(DESIGN_NAME)"
+  }
+
+  # A laid-out block is one fixed cell, and the netlist reader of the layout
+  # refuses parameters on an instance, so we drop them once checked.
   foreach name [lsort -unique $names] {
     setparam -unset $name t:$module
   }
