@@ -179,11 +179,12 @@ SYNTH_JOBS ?= 4
 synth:
 	syn/run_synth.sh -u -a -j $(SYNTH_JOBS) -n full -p 10
 
-# The layout build is laid out unit by unit from one configuration and SDC
-# (README). sm_seq and sm_cmd are laid out whole. Every other unit is laid out
-# with its large blocks placed as macros, each block laid out on its own first
-# (syn/pnr/layouts.txt). Layouts run side by side within PNR_MEMORY GiB, and
-# the target fails if any layout fails or is not run.
+# The layout build is laid out bottom-up from one configuration and SDC
+# (README). Each block is laid out on its own first, every other unit than
+# sm_seq and sm_cmd with its blocks placed as macros, and sm_top with its
+# seven units placed as macros (syn/pnr/layouts.txt). Layouts run side by side
+# within PNR_MEMORY GiB, and the target fails if any layout fails or is not
+# run.
 PNR_JOBS ?= 4
 PNR_MEMORY ?= 20
 
