@@ -681,8 +681,10 @@ Gate-level simulation
 
 Without ``GLS_UNITS`` the netlist is that of the whole layout build. With it,
 the units it names are simulated as netlists and the rest of the design as RTL.
-A unit's netlist is taken from its layout run if there is one, and is otherwise
-synthesized for the layout build by ``syn/run_synth.sh``. RAM macros are
+A unit's netlist is taken from its layout run if the unit was laid out whole,
+and is otherwise synthesized for the layout build by ``syn/run_synth.sh``. A
+unit that places laid-out blocks has them as black boxes in its layout
+netlist. RAM macros are
 simulated with ``syn/ram/fakeram_models.v``. Each step prints its wall time
 and peak memory.
 

@@ -10,8 +10,8 @@
 #   dv/gls/run.sh                        netlist of the whole layout build
 #   GLS_UNITS="sm_seq sm_cmd" dv/gls/run.sh
 #                                        netlists of these units, RTL for
-#                                        the rest; a unit laid out with
-#                                        syn/run_pnr.sh brings its own
+#                                        the rest; a unit laid out whole
+#                                        with syn/run_pnr.sh brings its own
 #   GLS_RESET=flat dv/gls/run.sh         reset check on the flattened
 #                                        netlist, for netlists too large for
 #                                        Icarus on the cell models
@@ -78,9 +78,12 @@ else
   mkdir -p "$build"
   rm -f "$build/times"
   for unit in $units; do
-    # the netlist of the unit's layout run, else a synthesis of its own
-    netlist="$root/build/syn/pnr/${unit}_pnr/results/asap7/${unit}_pnr/base/1_2_yosys.v"
-    if [ ! -f "$netlist" ]; then
+    # The netlist of the unit's layout run, else a synthesis of its own. A
+    # unit layout that places laid-out blocks has them as black boxes, so
+    # only a unit laid out whole brings its netlist.
+    layout="$root/build/syn/pnr/${unit}_pnr"
+    netlist="$layout/results/asap7/${unit}_pnr/base/1_2_yosys.v"
+    if [ ! -f "$netlist" ] || [ "$(cut -d' ' -f3,4 "$layout/setting.txt" 2> /dev/null)" != "blocks none" ]; then
       netlist="$root/build/syn/gls_units/$unit/results/asap7/$unit/base/1_2_yosys.v"
       if [ ! -f "$netlist" ]; then
         mapfile -t synth_args < <(module_params "$unit")
